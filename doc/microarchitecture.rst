@@ -1,0 +1,127 @@
+Jungfrau-SD microarchitecture
+=============================
+
+The block is one synchronous design on ``i_clk``. Data moves from the mover
+(``jsd_dma`` or ``jsd_sif``) through the channel store and QR to the vector
+path, the engines and the reorder buffer, and back to the mover. This note
+fixes the contracts between units. The records are the structs of
+``jsd_pkg``. Every interface is valid/ready unless stated, and a transfer
+happens in a cycle where both are high. Every interface is registered on at
+least one side, so no combinational path runs through two units.
+
+.. code-block:: text
+
+   APB --> jsd_csr --launch--> mover --alloc/H beats--> jsd_hbuf <--> jsd_qrd
+              ^                  |                        |   ^
+              |                  +--y records--> jsd_qhy <-Q^H |
+              |                                     |          | R, job end
+              |                                     v          |
+              +--retire/errors-- mover <--chunks-- jsd_rob <-- jsd_disp --load--> jsd_eng x12
+                                                      ^                             |
+                                                      +-------- result bus ---------+
+
+Job flow
+--------
+
+* ``jsd_csr`` launches one ``jsd_launch_t`` per rung job in ring order,
+  bad jobs included (``bad`` set). It drives ``o_killed``, one bit per ring
+  entry, which is set when the job is killed and cleared when it retires.
+  Every unit drops work of a job whose killed bit is set.
+* The mover allocates one matrix slot per group (``jsd_alloc_t``, with the
+  group's vector count as the slot's reference count), then sends the
+  group's H as ``jsd_hbeat_t`` beats of four words in column-major order,
+  the last one flagged. After the last group of a job (or at once for a bad
+  or killed job) it sends one H beat with ``eoj`` and no data. The slot of a
+  group is granted before any of its H is read.
+* The mover sends one ``jsd_yrec_t`` per subcarrier in order, after its
+  group's H beats, with the group's slot. After the job's last y record
+  (or at once for a bad job) it sends one record with ``eoj``.
+* ``jsd_hbuf`` stages H, hands whole matrices to ``jsd_qrd`` as
+  ``jsd_qin_t`` beats (``first`` and ``last`` flagged, eoj markers passed
+  as single beats), and stores each ``jsd_qout_t`` in its slot, which then
+  becomes ready. QR results come back in the order the matrices went in.
+  ``jsd_hbuf`` reports a singular matrix to ``jsd_csr``.
+* ``jsd_qhy`` requests Q^H of a slot once per group, when the group's first
+  y record reaches the head of its buffer. ``jsd_hbuf`` answers when the
+  slot is ready. ``jsd_qhy`` then forms ybar and C for every vector of the
+  group and sends ``jsd_vrec_t`` records in order. Killed and eoj records
+  pass through without Q^H.
+* ``jsd_disp`` reads R once per live vector (``jsd_rreq_t`` with ``read``
+  set), which also drops the slot's reference. A killed vector drops the
+  reference without a read. The slot is freed when its count reaches 0.
+  ``jsd_disp`` allocates a reorder-buffer entry for every vector and eoj
+  marker in order. A live vector is then granted to a requesting context
+  and loaded over the load bus. A killed vector gets an entry marked
+  ``killed`` and is never searched.
+* When an eoj marker reaches ``jsd_disp``, it sends ``o_jobend_job`` to
+  ``jsd_hbuf``, which frees every slot the job still holds once the job's
+  H-path marker has left ``jsd_qrd``, and then answers with
+  ``o_jobend_done``. Only then does the marker get its reorder-buffer entry.
+  A slot is therefore never freed while a matrix of its job is in staging
+  or in the QR.
+* Engines send results over the result bus. ``jsd_rob`` releases entries
+  in order, one per cycle at most. A live vector's record goes to the mover
+  as ``jsd_chunk_t`` chunks of up to 16 bytes. A killed entry is released
+  with no chunk. An eoj entry sends one chunk with ``eoj`` set.
+* The mover retires the job to ``jsd_csr`` after the eoj chunk, once every
+  write it issued for the job has its response (mm) or its packet is closed
+  (stream).
+
+Matrix slot
+-----------
+
+``jsd_rslot_t`` holds R as an 8 x 8 array indexed [row][column] (only
+column >= row is meaningful, the diagonal's imaginary part is 0), the
+reciprocal of every diagonal, the permutation (``perm[k]`` is the stream of
+level k+1) and the singular flags. ``jsd_qslot_t`` holds Q^H as
+[row][antenna] with the matrix exponent.
+
+The reciprocal of a diagonal c > 0 is ``mant`` x 2^-``shift`` with ``mant``
+in [2^15, 2^16) and a relative error below 2^-12. For c = 0, ``zero`` is
+set and the other fields are 0. The engine only uses it to guess the slice,
+which it then corrects exactly.
+
+Load bus
+--------
+
+``jsd_disp`` grants a vector to one requesting context and sends
+ceil(nt/2) beats addressed to it (``engine``, ``ctx``), one per cycle or
+with gaps. Beat m carries levels 2m+1 and 2m+2 (row 2m and 2m+1 of R with
+their reciprocal, ybar and QAM code in level order). The header is valid on
+the first beat. The bus has no ready: an engine always takes a beat for a
+context that requests. The context drops its request in the cycle after
+the first beat arrives and raises it again when its result has been
+captured.
+
+Result bus
+----------
+
+A result has ceil(B/16) beats for soft output (B is the vector's bit
+count) and one beat for hard output or a killed vector. Every beat carries
+the tag and job. The first beat carries the ML metric and the ML PAM levels
+of every level. Lane j of beat n is bit 16n + j of the level-major bit
+list: level 1's bits first, each level from its symbol index bit b-1 down
+to bit 0. A lane holds the counter-hypothesis metric minus the ML metric
+and a flag for a counter-hypothesis metric of MAX. ``jsd_rob`` arbitrates
+the engines round robin per beat, so beats of different results can
+interleave.
+
+Output chunks
+-------------
+
+A record of S_o bytes leaves as ceil(S_o/16) chunks, the last with
+``vec_last``. The mover packs records densely into the output region or
+stream.
+
+Admission
+---------
+
+``jsd_disp`` grants a vector only if it can still leave within its bound.
+Release is in order, so a vector leaves after the latest search end among
+itself and every older unreleased vector, plus the transfer of every
+unsent result ahead of it and its own at the assumed output rate of three
+beats in four cycles. Each granted vector has a search-end bound of its
+grant cycle plus 4 x budget plus the fixed load and drain overhead, and no
+bound when unbounded. The grant is made only if that estimate is within
+the vector's deadline, and a vector behind an older unbounded one waits
+for its release.
