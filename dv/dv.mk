@@ -1,0 +1,188 @@
+TEST_DIR ?= $(BUILD_DIR)/$(VARIANT)/tests/manual
+DV_COMMON_SOURCES = -f rtl/macros/jsd_macros_sim.f $(COMMON_SOURCES)
+DV_UNIT_COMMON := dv/unit/common
+
+# The runner sets TEST, SEED and TEST_DIR. A test passes only if its rule
+# exits with 0 and prints the line TEST PASSED.
+
+# $(1) rule, $(2) testbench, $(3) parameters
+define common_unit_test
+.PHONY: $(1)
+$(1):
+	@mkdir -p $$(TEST_DIR)
+	$$(call sim_run,$(2),$(3),$$(DV_COMMON_SOURCES) $(DV_UNIT_COMMON)/$(2).sv,$$(TEST_DIR),$$(SEED))
+endef
+
+# COMMON MODULES
+$(eval $(call common_unit_test,unit_fifo_flops,jsd_queue_tb,DEPTH=5 WIDTH=8))
+$(eval $(call common_unit_test,unit_fifo_min,jsd_queue_tb,DEPTH=2 WIDTH=1))
+$(eval $(call common_unit_test,unit_fifo_ram,jsd_queue_tb,DEPTH=40 WIDTH=120))
+$(eval $(call common_unit_test,unit_fifo_ram_stream,jsd_queue_tb,DEPTH=40 WIDTH=120 PUSH_PERCENT=100 POP_PERCENT=100))
+$(eval $(call common_unit_test,unit_skid,jsd_queue_tb,SKID=1 WIDTH=24))
+$(eval $(call common_unit_test,unit_skid_stream,jsd_queue_tb,SKID=1 WIDTH=24 PUSH_PERCENT=100 POP_PERCENT=100))
+$(eval $(call common_unit_test,unit_rr_arb,jsd_rr_arb_tb,NUM_REQ=5))
+$(eval $(call common_unit_test,unit_rr_arb_wide,jsd_rr_arb_tb,NUM_REQ=12))
+$(eval $(call common_unit_test,unit_ram_1p_flops,jsd_ram_1p_tb,DEPTH=20 WIDTH=16))
+$(eval $(call common_unit_test,unit_ram_1p_macro,jsd_ram_1p_tb,DEPTH=64 WIDTH=300 EXPECT_ROWS=1 EXPECT_COLS=2))
+$(eval $(call common_unit_test,unit_ram_1p_tiled,jsd_ram_1p_tb,DEPTH=600 WIDTH=200 EXPECT_ROWS=3 EXPECT_COLS=2))
+$(eval $(call common_unit_test,unit_ram_1p_chosen,jsd_ram_1p_tb,DEPTH=512 WIDTH=20 MACRO_DEPTH=512 MACRO_WIDTH=8 EXPECT_ROWS=1 EXPECT_COLS=3))
+$(eval $(call common_unit_test,unit_ram_1p_deep,jsd_ram_1p_tb,DEPTH=3000 WIDTH=40 EXPECT_ROWS=2 EXPECT_COLS=2))
+$(eval $(call common_unit_test,unit_ram_2p_flops,jsd_ram_2p_tb,DEPTH=16 WIDTH=32))
+$(eval $(call common_unit_test,unit_ram_2p_flops_odd,jsd_ram_2p_tb,DEPTH=20 WIDTH=16))
+$(eval $(call common_unit_test,unit_ram_2p_macro,jsd_ram_2p_tb,DEPTH=32 WIDTH=384 EXPECT_ROWS=1 EXPECT_COLS=9))
+$(eval $(call common_unit_test,unit_ram_2p_tiled,jsd_ram_2p_tb,DEPTH=200 WIDTH=70 EXPECT_ROWS=2 EXPECT_COLS=2))
+
+# TRANSACTION-LEVEL MODEL
+.PHONY: model_selftest model_llr_accuracy
+model_selftest:
+	$(PYTHON) -B dv/model/test_model.py
+
+model_llr_accuracy:
+	$(PYTHON) -B dv/model/llr_accuracy.py --seed $(SEED)
+
+# CSR AND DMA
+DV_CSR_SOURCES = -f rtl/macros/jsd_macros_sim.f rtl/pkg/jsd_pkg.sv $(COMMON_SOURCES) \
+	rtl/core/jsd_csr_ring.sv rtl/core/jsd_csr.sv
+DV_DMA_SOURCES = -f rtl/macros/jsd_macros_sim.f rtl/pkg/jsd_pkg.sv $(COMMON_SOURCES) \
+	$(shell grep '^rtl/core/jsd_dma' rtl/jsd_mm.f)
+
+.PHONY: unit_csr
+unit_csr:
+	@mkdir -p $(TEST_DIR)
+	$(call sim_run,jsd_csr_tb,,$(DV_CSR_SOURCES) dv/unit/csr/jsd_csr_tb.sv,$(TEST_DIR),$(SEED))
+
+# SORTED QR BRING-UP
+DV_QRD_SOURCES = -f rtl/macros/jsd_macros_sim.f rtl/pkg/jsd_pkg.sv $(COMMON_SOURCES) \
+	$(shell grep '^rtl/core/jsd_qrd' rtl/jsd_mm.f)
+
+# $(1) rule, $(2) case generator options, $(3) testbench plusargs
+define qrd_bringup_test
+.PHONY: $(1)
+$(1):
+	@mkdir -p $$(TEST_DIR)
+	$$(PYTHON) -B dv/unit/qrd_bringup/gen_cases.py $$(TEST_DIR)/cases.txt --seed $$(SEED) $(2)
+	$$(call sim_run,jsd_qrd_bringup_tb,,$$(DV_QRD_SOURCES) dv/unit/qrd_bringup/jsd_qrd_bringup_tb.sv,$$(TEST_DIR),$$(SEED)) +cases=$$(TEST_DIR)/cases.txt $(3)
+endef
+
+$(eval $(call qrd_bringup_test,qrd_bringup_mix,--count 400,))
+$(eval $(call qrd_bringup_test,qrd_bringup_backpressure,--count 400,+gap=30 +stall=40))
+$(eval $(call qrd_bringup_test,qrd_bringup_reset,--count 300,+gap=20 +stall=30 +reset_after=97))
+$(eval $(call qrd_bringup_test,qrd_bringup_rate4x4,--mode rate4 --count 200,+target=8))
+$(eval $(call qrd_bringup_test,qrd_bringup_rate8x8,--mode rate8 --count 120,+target=32))
+
+# CHANNEL STORE AND DISPATCH
+DV_HBUF_SOURCES = -f rtl/macros/jsd_macros_sim.f rtl/pkg/jsd_pkg.sv $(COMMON_SOURCES) \
+	$(shell grep '^rtl/core/jsd_hbuf' rtl/jsd_mm.f)
+DV_DISP_SOURCES = -f rtl/macros/jsd_macros_sim.f rtl/pkg/jsd_pkg.sv $(COMMON_SOURCES) \
+	$(shell grep '^rtl/core/jsd_disp' rtl/jsd_mm.f)
+
+# $(1) rule, $(2) unit, $(3) sources, $(4) parameters
+define hbuf_disp_test
+.PHONY: $(1)
+$(1):
+	@mkdir -p $$(TEST_DIR)
+	$$(call sim_run,jsd_$(2)_tb,$(4),$$($(3)) dv/unit/$(2)/jsd_$(2)_tb.sv,$$(TEST_DIR),$$(SEED))
+endef
+
+$(eval $(call hbuf_disp_test,unit_hbuf,hbuf,DV_HBUF_SOURCES,))
+$(eval $(call hbuf_disp_test,unit_hbuf_stream,hbuf,DV_HBUF_SOURCES,READY_PERCENT=100))
+$(eval $(call hbuf_disp_test,unit_hbuf_slow_qr,hbuf,DV_HBUF_SOURCES,READY_PERCENT=30 QR_LATENCY=200))
+$(eval $(call hbuf_disp_test,unit_hbuf_kills,hbuf,DV_HBUF_SOURCES,KILL_PERCENT=80))
+$(eval $(call hbuf_disp_test,unit_hbuf_reset,hbuf,DV_HBUF_SOURCES,RESET_AT=700))
+$(eval $(call hbuf_disp_test,unit_disp,disp,DV_DISP_SOURCES,SCENARIO=0))
+$(eval $(call hbuf_disp_test,unit_disp_stream,disp,DV_DISP_SOURCES,SCENARIO=0 READY_PERCENT=100))
+$(eval $(call hbuf_disp_test,unit_disp_burst,disp,DV_DISP_SOURCES,SCENARIO=1))
+$(eval $(call hbuf_disp_test,unit_disp_utilization,disp,DV_DISP_SOURCES,SCENARIO=2))
+$(eval $(call hbuf_disp_test,unit_disp_reset,disp,DV_DISP_SOURCES,SCENARIO=0 RESET_AT=500))
+$(eval $(call hbuf_disp_test,unit_disp_killed_backlog,disp,DV_DISP_SOURCES,SCENARIO=3))
+$(eval $(call hbuf_disp_test,unit_disp_few_contexts,disp,DV_DISP_SOURCES,SCENARIO=0 CONTEXTS_USED=2))
+
+# $(1) rule, $(2) parameters
+define dma_unit_test
+.PHONY: $(1)
+$(1):
+	@mkdir -p $$(TEST_DIR)
+	$$(call sim_run,jsd_dma_tb,$(2),$$(DV_DMA_SOURCES) dv/unit/dma/jsd_dma_tb.sv,$$(TEST_DIR),$$(SEED))
+endef
+
+$(eval $(call dma_unit_test,unit_dma,MODE=0))
+$(eval $(call dma_unit_test,unit_dma_rd_err,MODE=1))
+$(eval $(call dma_unit_test,unit_dma_kill,MODE=2))
+$(eval $(call dma_unit_test,unit_dma_wr_err,MODE=4))
+$(eval $(call dma_unit_test,unit_dma_rate,MODE=3 READY_PERCENT=100 LAT_MIN=200 LAT_MAX=200 SLOTS=64))
+
+# Q^H Y AND REORDER BUFFER
+DV_QHY_SOURCES = -f rtl/macros/jsd_macros_sim.f rtl/pkg/jsd_pkg.sv $(COMMON_SOURCES) \
+	$(shell grep '^rtl/core/jsd_qhy' rtl/jsd_mm.f)
+DV_ROB_SOURCES = -f rtl/macros/jsd_macros_sim.f rtl/pkg/jsd_pkg.sv $(COMMON_SOURCES) \
+	$(shell grep '^rtl/core/jsd_rob' rtl/jsd_mm.f)
+
+# $(1) rule, $(2) case options, $(3) plusargs
+define qhy_unit_test
+.PHONY: $(1)
+$(1):
+	@mkdir -p $$(TEST_DIR)
+	$$(PYTHON) -B dv/unit/qhy/qhy_case.py --seed $$(SEED) --out $$(TEST_DIR) $(2)
+	$$(call sim_run,jsd_qhy_tb,,$$(DV_QHY_SOURCES) dv/unit/qhy/jsd_qhy_tb.sv,$$(TEST_DIR),$$(SEED)) \
+		+case=$$(TEST_DIR) $(3)
+endef
+
+define rob_unit_test
+.PHONY: $(1)
+$(1):
+	@mkdir -p $$(TEST_DIR)
+	$$(PYTHON) -B dv/unit/rob/rob_case.py --seed $$(SEED) --out $$(TEST_DIR) $(2)
+	$$(call sim_run,jsd_rob_tb,,$$(DV_ROB_SOURCES) dv/unit/rob/jsd_rob_tb.sv,$$(TEST_DIR),$$(SEED)) \
+		+case=$$(TEST_DIR) $(3)
+endef
+
+$(eval $(call qhy_unit_test,unit_qhy,--jobs 12,))
+$(eval $(call qhy_unit_test,unit_qhy_rate,--jobs 1 --rate,+valid=100 +ready=100 +delay=4 +min_rate=400))
+$(eval $(call rob_unit_test,unit_rob,--jobs 14,+full=1))
+$(eval $(call rob_unit_test,unit_rob_slow,--jobs 14,+ready=20 +full=1))
+$(eval $(call rob_unit_test,unit_rob_rate,--jobs 1 --rate,+ready=100 +gap=0 +min_rate=400))
+
+# TOP-LEVEL TESTBENCH OF THE MM BUILD
+DV_TB := dv/tb
+DV_TB_COMMON := $(DV_TB)/jsd_tb_pkg.sv $(DV_TB)/jsd_tb_apb.sv $(DV_TB)/jsd_tb_axi_mem.sv \
+	$(DV_TB)/jsd_tb_axi_check.sv $(DV_TB)/jsd_tb_trace.sv
+DV_TOP_SOURCES = -f rtl/jsd_mm.f -f rtl/macros/jsd_macros_sim.f $(DV_TB_COMMON) $(DV_TB)/jsd_tb_top.sv
+DV_GEN = $(PYTHON) -B dv/gen/gen_test.py
+DV_CASES := dv/tests/cases
+
+# Testbench components on their own
+.PHONY: tb_apb tb_axi tb_axi_faults tb_trace
+tb_apb:
+	@mkdir -p $(TEST_DIR)
+	$(call sim_run,jsd_tb_apb_test,,$(DV_TB)/jsd_tb_pkg.sv $(DV_TB)/jsd_tb_apb.sv $(DV_TB)/jsd_tb_apb_model.sv $(DV_TB)/jsd_tb_apb_test.sv,$(TEST_DIR),$(SEED))
+
+tb_axi:
+	@mkdir -p $(TEST_DIR)
+	$(call sim_run,jsd_tb_axi_test,,$(DV_TB)/jsd_tb_pkg.sv $(DV_TB)/jsd_tb_axi_mem.sv $(DV_TB)/jsd_tb_axi_check.sv $(DV_TB)/jsd_tb_axi_test.sv,$(TEST_DIR),$(SEED))
+
+tb_axi_faults:
+	@mkdir -p $(TEST_DIR)
+	$(call sim_run,jsd_tb_axi_fault_test,,$(DV_TB)/jsd_tb_pkg.sv $(DV_TB)/jsd_tb_axi_check.sv $(DV_TB)/jsd_tb_axi_fault_test.sv,$(TEST_DIR),$(SEED))
+
+tb_trace:
+	@mkdir -p $(TEST_DIR)
+	$(call sim_run,jsd_tb_trace_test,,$(DV_TB)/jsd_tb_pkg.sv $(DV_TB)/jsd_tb_trace.sv $(DV_TB)/jsd_tb_trace_test.sv,$(TEST_DIR),$(SEED))
+
+# $(1) rule, $(2) scenario, $(3) generator options. The list's seed replaces
+# the scenario's own.
+define top_test
+.PHONY: $(1)
+$(1):
+	@mkdir -p $$(TEST_DIR)
+	$$(DV_GEN) $(2) --seed $$(SEED) $(3) -o $$(TEST_DIR)/test.tst
+	$$(call sim_run,jsd_tb_top,TEST_FILE=\"$$(TEST_DIR)/test.tst\",$$(DV_TOP_SOURCES),$$(TEST_DIR),$$(SEED))
+endef
+
+DV_TOP_CASES := $(filter-out bad_desc,$(basename $(notdir $(wildcard $(DV_CASES)/*.scn))))
+$(foreach c,$(DV_TOP_CASES),$(eval $(call top_test,top_$(c),$(DV_CASES)/$(c).scn,)))
+
+DV_BAD_RULES := nt_zero nt_high nr_low nr_high qam_zero qam_high qam_unused budget_low \
+	budget_high clip_zero nsc_zero reuse_zero reserved0 reserved0_mid reserved0_high reserved2 \
+	reserved7 h_align y_align o_align h_end y_end o_end
+$(foreach r,$(DV_BAD_RULES),$(eval $(call top_test,top_bad_$(r),$(DV_CASES)/bad_desc.scn,--set rule=$(r))))
+$(eval $(call dma_unit_test,unit_dma_reset,MODE=5))

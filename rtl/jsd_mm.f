@@ -1,0 +1,44 @@
++define+JSD_MM
+rtl/pkg/jsd_pkg.sv
+rtl/common/jsd_fifo.sv
+rtl/common/jsd_skid.sv
+rtl/common/jsd_rr_arb.sv
+rtl/common/jsd_ram_1p_macro.sv
+rtl/common/jsd_ram_1p.sv
+rtl/common/jsd_ram_2p_macro.sv
+rtl/common/jsd_ram_2p.sv
+rtl/core/jsd_csr_ring.sv
+rtl/core/jsd_csr.sv
+rtl/core/jsd_dma_pkg.sv
+rtl/core/jsd_dma_rbuf.sv
+rtl/core/jsd_dma_rd.sv
+rtl/core/jsd_dma_hfetch.sv
+rtl/core/jsd_dma_yfetch.sv
+rtl/core/jsd_dma_hpack.sv
+rtl/core/jsd_dma_ypack.sv
+rtl/core/jsd_dma_wr.sv
+rtl/core/jsd_dma.sv
+rtl/core/jsd_hbuf_stage.sv
+rtl/core/jsd_hbuf.sv
+rtl/core/jsd_qrd_pkg.sv
+rtl/core/jsd_qrd_recip_table.sv
+rtl/core/jsd_qrd_recip.sv
+rtl/core/jsd_qrd_layer.sv
+rtl/core/jsd_qrd_step.sv
+rtl/core/jsd_qrd_load.sv
+rtl/core/jsd_qrd.sv
+rtl/core/jsd_qhy_seed.sv
+rtl/core/jsd_qhy_mac.sv
+rtl/core/jsd_qhy_clip.sv
+rtl/core/jsd_qhy.sv
+rtl/core/jsd_disp_adm.sv
+rtl/core/jsd_disp.sv
+rtl/core/jsd_pen.sv
+rtl/core/jsd_llr.sv
+rtl/core/jsd_eng.sv
+rtl/core/jsd_rob_pkg.sv
+rtl/core/jsd_rob_prep.sv
+rtl/core/jsd_rob_scale.sv
+rtl/core/jsd_rob_out.sv
+rtl/core/jsd_rob.sv
+rtl/core/jsd_top.sv

@@ -1,0 +1,2 @@
+`verilator_config
+// Every waiver ends with a comment that gives its reason.
