@@ -243,7 +243,10 @@ bits        meaning
 written when job n retires. ``LAST_STAT`` is written at every retirement.
 A job has at most one of ``ABORTED``, ``BAD_DESC`` and ``BUS_ERR``. The
 first cause that kills a job is the one reported. ``SINGULAR`` is reported
-only for a job that was not killed.
+only for a job that was not killed. A job with a bad descriptor that is also
+aborted retires with either ``BAD_DESC`` or ``ABORTED``, depending on whether
+the block had read its descriptor before the abort. Either way it moves no
+data.
 
 Interrupts
 ~~~~~~~~~~
@@ -369,8 +372,8 @@ data, emits no output and retires in order with ``BAD_DESC`` and ``DONE``.
   output bytes). In the stream build the three addresses are ignored and
   not checked.
 
-Every other field value is legal. ``sigma2inv`` may be 0, which gives
-all-zero LLRs. The unbounded budget is exempt from the range check.
+Every other field value is legal, ``sigma2inv`` = 0 included. The
+unbounded budget is exempt from the range check.
 
 Memory layouts (mm build)
 -------------------------
@@ -467,8 +470,9 @@ held at the scale 2^(E-1), and the exponent is carried to the LLR scaling.
 Sorted QR
 ~~~~~~~~~
 
-The QR is defined by the following integer procedure. Every intermediate
-value fits in 28-bit signed integers. The working array A has ``nr`` rows
+The QR is defined by the following integer procedure. Every value of the
+working array, including those inside a rotation, fits in 28-bit signed
+integers. The norms N_j are unsigned and fit in 31 bits. The working array A has ``nr`` rows
 and ``nt`` + ``nr`` complex columns: the left part holds H' with 8 fraction
 bits and the right part an identity with 24 fraction bits.
 
@@ -584,7 +588,8 @@ are visited by rank sum s = i + q, and within one s by increasing q.
 Each level keeps its diagonal s, a mask alive[0..63] over i for the pairs
 (i, s-i) of diagonal s, and a cursor. Entering a level, s = 0 with only
 (0, 0) alive and the cursor at q = 0. The next pair of a level is the alive
-pair of the current diagonal with the lowest q not below the cursor. When
+pair of the current diagonal with the lowest q not below the cursor, and
+visiting it moves the cursor to q + 1. When
 there is none, the level moves to diagonal s+1:
 
 ``next[i] = A(i) and A(i-1)``, where A(i) is alive[i] for a pair (i, s-i)

@@ -102,7 +102,8 @@ the tag and job. The first beat carries the ML metric and the ML PAM levels
 of every level. Lane j of beat n is bit 16n + j of the level-major bit
 list: level 1's bits first, each level from its symbol index bit b-1 down
 to bit 0. A lane holds the counter-hypothesis metric minus the ML metric
-and a flag for a counter-hypothesis metric of MAX. ``jsd_rob`` arbitrates
+and a flag for a counter-hypothesis metric of MAX. The difference is
+don't-care when the flag is set. ``jsd_rob`` arbitrates
 the engines round robin per beat, so beats of different results can
 interleave.
 
