@@ -1,0 +1,177 @@
+// Admission check of the head vector against its release deadline.
+module jsd_disp_adm
+  import jsd_pkg::*;
+#(
+    parameter int unsigned COST_W  = 6,  // release time of one entry, in thirds of a cycle
+    parameter int unsigned TIME3_W = 16  // three times a cycle count
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // REORDER BUFFER ALLOCATION, ANY ENTRY
+    input logic              i_alloc_valid,
+    input logic [ ROB_W-1:0] i_alloc_tag,
+    input logic [COST_W-1:0] i_alloc_cost3,
+    input logic              i_alloc_live,   // a vector to be searched, added at its grant
+
+    // GRANT OF THE HEAD
+    input logic             i_grant_valid,
+    input logic [ROB_W-1:0] i_grant_tag,
+
+    // RELEASE
+    input logic             i_rel_valid,
+    input logic [ROB_W-1:0] i_rel_tag,
+
+    // HEAD AND THE ENTRIES BEHIND IT
+    input  logic               i_head_valid,
+    input  logic               i_head_unbounded,
+    input  logic [ COST_W-1:0] i_head_cost3,
+    input  logic [TIME3_W-1:0] i_head_deadline3,  // 3 (4 budget + 64)
+    input  logic [TIME3_W-1:0] i_head_search3,    // 3 (4 budget + load and drain overhead)
+    input  logic               i_behind_valid,    // a younger entry is allocated and held
+    input  logic [ COST_W-1:0] i_behind_cost3,
+    output logic               o_admit
+);
+
+  localparam int unsigned COUNT_W = ROB_W + 1;
+  localparam int unsigned BACKLOG_W = COUNT_W + COST_W;
+  localparam logic [TIME3_W-1:0] TIME3_MAX = '1;
+
+  // ENTRY TABLE
+  logic [ROB_DEPTH-1:0][COST_W-1:0] cost3_r;
+  logic [ROB_DEPTH-1:0]             unbounded_r;
+  logic [   COST_W-1:0]             rel_cost3;
+  logic                             rel_unbounded;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      unbounded_r <= '0;
+    end else begin
+      if (i_alloc_valid) begin
+        unbounded_r[i_alloc_tag] <= 1'b0;
+      end
+      if (i_grant_valid) begin
+        unbounded_r[i_grant_tag] <= i_head_unbounded;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_alloc_valid) begin
+      cost3_r[i_alloc_tag] <= i_alloc_cost3;
+    end
+  end
+
+  assign rel_cost3     = cost3_r[i_rel_tag];
+  assign rel_unbounded = unbounded_r[i_rel_tag];
+
+  // OCCUPANCY
+  // Entries allocated and not released, their output time, and the granted
+  // unbounded vectors among them.
+  logic [  COUNT_W-1:0] entries_r;
+  logic [BACKLOG_W-1:0] backlog_r;
+  logic [  COUNT_W-1:0] unbounded_count_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      entries_r         <= '0;
+      backlog_r         <= '0;
+      unbounded_count_r <= '0;
+    end else begin
+      entries_r <= entries_r + COUNT_W'(i_alloc_valid) - COUNT_W'(i_rel_valid);
+      backlog_r <= backlog_r + (i_alloc_valid ? BACKLOG_W'(i_alloc_cost3) : '0)
+          - (i_rel_valid ? BACKLOG_W'(rel_cost3) : '0);
+      unbounded_count_r <= unbounded_count_r
+          + COUNT_W'(i_grant_valid && i_head_unbounded)
+          - COUNT_W'(i_rel_valid && rel_unbounded);
+    end
+  end
+
+  // ENTRIES AHEAD OF THE HEAD
+  logic [  COUNT_W-1:0] held;
+  logic [  COUNT_W-1:0] ahead;
+  logic [BACKLOG_W-1:0] backlog_to_head;
+
+  assign held = COUNT_W'(i_head_valid) + COUNT_W'(i_behind_valid);
+  assign ahead = entries_r - held;
+  assign backlog_to_head = backlog_r - (i_behind_valid ? BACKLOG_W'(i_behind_cost3) : '0);
+
+  // RELEASE BOUND
+  // bound3_r is three times the number of cycles from now until every entry
+  // ahead of the head has left, if each searched vector ends by its bound
+  // and the output moves three chunks in four cycles. Each new entry k makes
+  // it max(bound, search end of k) plus its output time, 4/3 of a cycle per
+  // chunk and one cycle for a killed entry, which has no chunk but still
+  // takes a release cycle. Scaling by three keeps the 4/3 exact. With
+  // nothing ahead the bound is zero.
+  logic [TIME3_W-1:0] bound3_r;
+  logic [TIME3_W-1:0] bound_base;
+  logic [TIME3_W-1:0] bound_peak;
+  logic [  TIME3_W:0] bound_sum;
+  logic [TIME3_W-1:0] bound_now;
+  logic [TIME3_W-1:0] head_out3;
+  logic [TIME3_W-1:0] alloc_out3;
+
+  assign head_out3  = TIME3_W'(i_head_cost3);
+  assign alloc_out3 = TIME3_W'(i_alloc_cost3);
+  assign bound_base = ahead == '0 ? '0 : bound3_r;
+
+  always_comb begin
+    bound_peak = bound_base;
+    bound_sum  = {1'b0, bound_base};
+    if (i_grant_valid) begin
+      if (!i_head_unbounded && i_head_search3 > bound_base) begin
+        bound_peak = i_head_search3;
+      end
+      bound_sum = {1'b0, bound_peak} + {1'b0, head_out3};
+    end else if (i_alloc_valid && !i_alloc_live) begin
+      bound_sum = {1'b0, bound_base} + {1'b0, alloc_out3};
+    end
+    bound_now = bound_sum[TIME3_W] ? TIME3_MAX : bound_sum[TIME3_W-1:0];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bound3_r <= '0;
+    end else begin
+      bound3_r <= bound_now > TIME3_W'(3) ? bound_now - TIME3_W'(3) : '0;
+    end
+  end
+
+  // CHECK
+  // The head leaves by max(bound, own search end) plus its own output time,
+  // and never before the whole backlog up to it has moved. Its own search
+  // end always fits, because the overhead plus the largest record is under
+  // 64 cycles.
+  logic [TIME3_W:0] head_leave3;
+  logic [TIME3_W:0] backlog_out3;
+  logic             fits;
+
+  assign head_leave3 = {1'b0, bound_base} + {1'b0, head_out3};
+  assign backlog_out3 = (TIME3_W + 1)'(backlog_to_head);
+  assign fits = head_leave3 <= {1'b0, i_head_deadline3} && backlog_out3 <= {1'b0, i_head_deadline3};
+
+  assign o_admit = i_head_valid && (i_head_unbounded || (unbounded_count_r == '0 && fits));
+
+  // ASSERTIONS
+  a_entries_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) entries_r <= COUNT_W'(ROB_DEPTH));
+
+  a_held_within_entries :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) held <= entries_r);
+
+  a_release_needs_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rel_valid |-> entries_r != '0);
+
+  a_backlog_covers_release :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rel_valid |-> backlog_r >= BACKLOG_W'(rel_cost3));
+
+  a_unbounded_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) unbounded_count_r <= entries_r);
+
+  a_grant_and_alloc_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(i_grant_valid && i_alloc_valid && !i_alloc_live));
+
+endmodule
