@@ -38,25 +38,31 @@ Job flow
   (or at once for a bad job) it sends one record with ``eoj``.
 * ``jsd_hbuf`` stages H, hands whole matrices to ``jsd_qrd`` as
   ``jsd_qin_t`` beats (``first`` and ``last`` flagged, eoj markers passed
-  as single beats), and stores each ``jsd_qout_t`` in its slot, which then
+  as single beats with ``first`` and ``last`` set, nt = nr = 0, zero data
+  and a meaningless slot), and stores each ``jsd_qout_t`` in its slot, which then
   becomes ready. QR results come back in the order the matrices went in.
   ``jsd_hbuf`` reports a singular matrix to ``jsd_csr``.
 * ``jsd_qhy`` requests Q^H of a slot once per group, when the group's first
   y record reaches the head of its buffer. ``jsd_hbuf`` answers when the
-  slot is ready. ``jsd_qhy`` then forms ybar and C for every vector of the
+  slot is ready, or at once with meaningless data when the slot's job is
+  killed, which ``jsd_qhy`` then drops. If the mover stops in the middle of
+  a killed job's matrix, staging discards the partial matrix. ``jsd_qhy`` then forms ybar and C for every vector of the
   group and sends ``jsd_vrec_t`` records in order. Killed and eoj records
   pass through without Q^H.
 * ``jsd_disp`` reads R once per live vector (``jsd_rreq_t`` with ``read``
   set), which also drops the slot's reference. A killed vector drops the
-  reference without a read. The slot is freed when its count reaches 0.
+  reference without a read. The slot is freed when its count reaches 0 and
+  its matrix has left the QR. The killed status of a vector is fixed when
+  its R request is made. A vector whose job is killed later is still
+  granted, and its engine ends it at the next turn.
   ``jsd_disp`` allocates a reorder-buffer entry for every vector and eoj
   marker in order. A live vector is then granted to a requesting context
   and loaded over the load bus. A killed vector gets an entry marked
   ``killed`` and is never searched.
 * When an eoj marker reaches ``jsd_disp``, it sends ``o_jobend_job`` to
   ``jsd_hbuf``, which frees every slot the job still holds once the job's
-  H-path marker has left ``jsd_qrd``, and then answers with
-  ``o_jobend_done``. Only then does the marker get its reorder-buffer entry.
+  H-path marker has left ``jsd_qrd`` and every R request accepted before
+  the job end has been served, and then answers with ``o_jobend_done``. Only then does the marker get its reorder-buffer entry.
   A slot is therefore never freed while a matrix of its job is in staging
   or in the QR.
 * Engines send results over the result bus. ``jsd_rob`` releases entries
@@ -86,9 +92,10 @@ Load bus
 
 ``jsd_disp`` grants a vector to one requesting context and sends
 ceil(nt/2) beats addressed to it (``engine``, ``ctx``), one per cycle or
-with gaps. Beat m carries levels 2m+1 and 2m+2 (row 2m and 2m+1 of R with
-their reciprocal, ybar and QAM code in level order). The header is valid on
-the first beat. The bus has no ready: an engine always takes a beat for a
+with gaps. Beat m carries levels 2m+1 in ``level[0]`` and 2m+2 in
+``level[1]`` (rows 2m and 2m+1 of R with their reciprocal, ybar and QAM
+code in level order). Rows at or beyond nt are zero. The header is repeated
+on every beat. The bus has no ready: an engine always takes a beat for a
 context that requests. The context drops its request in the cycle after
 the first beat arrives and raises it again when its result has been
 captured.
@@ -117,12 +124,25 @@ stream.
 Admission
 ---------
 
-``jsd_disp`` grants a vector only if it can still leave within its bound.
-Release is in order, so a vector leaves after the latest search end among
-itself and every older unreleased vector, plus the transfer of every
-unsent result ahead of it and its own at the assumed output rate of three
-beats in four cycles. Each granted vector has a search-end bound of its
-grant cycle plus 4 x budget plus the fixed load and drain overhead, and no
-bound when unbounded. The grant is made only if that estimate is within
-the vector's deadline, and a vector behind an older unbounded one waits
-for its release.
+``jsd_disp`` grants a vector only if it can still leave within its bound of
+4 x budget + 64 cycles. Release is in order, so a vector leaves after every
+older vector has left. We keep one running bound on the release cycle of
+the youngest allocated entry. Each entry, in allocation order, moves it to
+``max(bound, search end) + release time``, where the search end of a vector
+is its grant cycle plus 4 x budget plus 32 cycles of load and drain, and
+the release time is what the entry costs at the output: 4/3 cycle per
+16-byte chunk at the assumed rate of three beats in four cycles, two cycles
+per soft result beat for the reorder buffer's row port, one cycle for a
+killed entry and 4/3 cycle for an end marker. The bound only falls with
+time, and it restarts when nothing older is unreleased. A vector is granted
+when the bound it would produce is within its deadline. A vector behind an
+unreleased unbounded one waits for its release.
+
+The 32-cycle allowance is a contract: an engine delivers the last result
+beat of a vector, and the reorder buffer takes it, within 4 x budget + 32
+cycles of the grant while the result bus is not oversubscribed.
+
+The rule of the plan, which adds the transfer of every unreleased result to
+the latest search end, is stricter than needed. At the utilization point
+48 unreleased vectors would add 64 cycles to a search end of
+4 x budget + 32 and block grants in steady state.
