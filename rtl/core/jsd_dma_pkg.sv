@@ -1,0 +1,55 @@
+// Records between the parts of the mm data mover.
+package jsd_dma_pkg;
+
+  import jsd_pkg::*;
+
+  localparam int unsigned BEATS_W = 5;  // burst beats, 1 to 16
+  localparam int unsigned BURST_MAX = 16;
+  localparam int unsigned OUTSTANDING_MAX = 16;
+  localparam int unsigned BEAT_ADDR_W = ADDR_W - 4;
+  localparam int unsigned WORDS_PER_BEAT = AXI_DATA_W / WORD_W;
+
+  // READ BURST IN ISSUE ORDER, OR THE END OF A JOB
+  typedef struct packed {
+    logic [JOB_W-1:0]   job;
+    logic               marker;  // no data, the job's reads are over
+    logic [BEATS_W-1:0] beats;
+  } jsd_dma_cmd_t;
+
+  // MATRIX SLOT OF A GROUP, OR THE END OF A JOB
+  typedef struct packed {
+    logic [JOB_W-1:0]  job;
+    logic [SLOT_W-1:0] slot;
+    logic              last_group;
+    logic              marker;
+  } jsd_dma_slot_t;
+
+  // WRITE BURST CUT BY THE PACKER
+  typedef struct packed {
+    logic [JOB_W-1:0]       job;
+    logic [BEAT_ADDR_W-1:0] addr;
+    logic [BEATS_W-1:0]     beats;
+    logic                   burst;  // 0 for a bare end of job
+    logic                   eoj;    // the job retires after this entry
+  } jsd_dma_aw_t;
+
+  typedef struct packed {
+    logic [AXI_STRB_W-1:0] strb;
+    logic [AXI_DATA_W-1:0] data;
+  } jsd_dma_wbeat_t;
+
+  // WRITE BURST IN ADDRESS ORDER, FOR THE W CHANNEL
+  typedef struct packed {
+    logic [JOB_W-1:0]   job;
+    logic [BEATS_W-1:0] beats;
+    logic               drop;   // never addressed, beats are discarded
+  } jsd_dma_wlen_t;
+
+  // WRITE RESPONSE ORDER
+  typedef struct packed {
+    logic [JOB_W-1:0] job;
+    logic             burst;  // waits for a response
+    logic             eoj;
+  } jsd_dma_resp_t;
+
+endpackage

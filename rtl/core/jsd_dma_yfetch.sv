@@ -1,0 +1,156 @@
+// y read bursts over the whole y region of each job.
+module jsd_dma_yfetch
+  import jsd_pkg::*;
+  import jsd_dma_pkg::*;
+#(
+    parameter int unsigned SHARE = 128,  // read buffer beats of the y stream
+    parameter int unsigned CMD_DEPTH = 32
+) (
+    input logic                  i_clk,
+    input logic                  i_rst_n,
+    input logic [RING_DEPTH-1:0] i_dead,
+
+    // JOB
+    input  logic        i_job_valid,
+    input  jsd_launch_t i_job,
+    output logic        o_job_pop,
+
+    // BURST REQUEST
+    output logic               o_req_valid,
+    input  logic               i_req_ready,
+    output logic [ ADDR_W-1:0] o_req_addr,
+    output logic [BEATS_W-1:0] o_req_beats,
+    output logic [  JOB_W-1:0] o_req_job,
+    input  logic               i_freed,
+
+    // TO THE Y PACKER
+    output logic         o_cmd_valid,
+    input  logic         i_cmd_ready,
+    output jsd_dma_cmd_t o_cmd
+);
+
+  localparam int unsigned CREDIT_W = $clog2(SHARE + 1);
+  localparam int unsigned WORDS_W = 22;  // 65535 records of up to 9 words
+  localparam int unsigned YBEATS_W = WORDS_W - 2;
+
+  // JOB STATE
+  logic                active_r;
+  logic                done_r;
+  logic [YBEATS_W-1:0] left_r;
+  logic [  ADDR_W-1:0] addr_r;
+  logic [CREDIT_W-1:0] credits_r;
+  logic [         4:0] rec_words;
+  logic [ WORDS_W-1:0] words;
+  logic                stop;
+
+  assign stop      = i_dead[i_job.job] || i_job.bad;
+  assign rec_words = {1'b0, i_job.params.nr} + 5'(i_job.params.sigma_per_sc);
+  assign words     = WORDS_W'(i_job.params.nsc) * WORDS_W'(rec_words);
+
+  // BURST SIZE
+  logic [        8:0] to_page;
+  logic [BEATS_W-1:0] beats;
+  logic               cmd_room;
+  logic               req_fire;
+  logic               issue_end;
+
+  assign to_page = 9'd256 - 9'(addr_r[11:4]);
+
+  always_comb begin
+    beats = BEATS_W'(BURST_MAX);
+    if (to_page < 9'(beats)) begin
+      beats = BEATS_W'(to_page);
+    end
+    if (left_r < YBEATS_W'(beats)) begin
+      beats = BEATS_W'(left_r);
+    end
+  end
+
+  assign o_req_valid = active_r && !done_r && !stop && left_r != '0 && cmd_room
+      && CREDIT_W'(beats) <= credits_r;
+  assign o_req_addr = addr_r;
+  assign o_req_beats = beats;
+  assign o_req_job = i_job.job;
+  assign req_fire = o_req_valid && i_req_ready;
+  assign issue_end = active_r && !done_r && !req_fire && cmd_room && (stop || left_r == '0);
+  assign o_job_pop = active_r && done_r;
+
+  // COMMANDS
+  jsd_dma_cmd_t cmd_in;
+
+  always_comb begin
+    cmd_in        = '0;
+    cmd_in.job    = i_job.job;
+    cmd_in.marker = !req_fire;
+    cmd_in.beats  = beats;
+  end
+
+  logic [$clog2(CMD_DEPTH + 1)-1:0] cmd_count;
+
+  jsd_fifo #(
+      .WIDTH($bits(jsd_dma_cmd_t)),
+      .DEPTH(CMD_DEPTH)
+  ) u_cmd_fifo (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(req_fire || issue_end),
+      .o_push_ready(cmd_room),
+      .i_push_data (cmd_in),
+      .o_pop_valid (o_cmd_valid),
+      .i_pop_ready (i_cmd_ready),
+      .o_pop_data  (o_cmd),
+      .o_count     (cmd_count)
+  );
+
+  // STATE UPDATE
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      active_r  <= 1'b0;
+      done_r    <= 1'b0;
+      credits_r <= CREDIT_W'(SHARE);
+    end else begin
+      credits_r <= credits_r - (req_fire ? CREDIT_W'(beats) : '0) + CREDIT_W'(i_freed);
+      if (!active_r) begin
+        active_r <= i_job_valid;
+        done_r   <= 1'b0;
+      end else if (o_job_pop) begin
+        active_r <= 1'b0;
+      end else if (issue_end) begin
+        done_r <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!active_r) begin
+      left_r <= YBEATS_W'((words + WORDS_W'(3)) >> 2);
+      addr_r <= i_job.y_addr;
+    end else if (req_fire) begin
+      left_r <= left_r - YBEATS_W'(beats);
+      addr_r <= addr_r + ADDR_W'({beats, 4'd0});
+    end
+  end
+
+  // UNUSED
+  logic unused;
+
+  assign unused = ^{cmd_count, i_job};
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_burst_in_page :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_req_valid |-> 13'(o_req_addr[11:0]) + {4'd0, o_req_beats, 4'd0} <= 13'h1000);
+
+  a_burst_length :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_req_valid |-> o_req_beats != '0 && o_req_beats <= BEATS_W'(BURST_MAX));
+
+  a_credit_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) credits_r <= CREDIT_W'(SHARE));
+
+  a_aligned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_req_valid |-> o_req_addr[3:0] == '0);
+`endif
+
+endmodule

@@ -1,0 +1,273 @@
+// Cuts the y read stream into per-subcarrier records behind their group's H.
+module jsd_dma_ypack
+  import jsd_pkg::*;
+  import jsd_dma_pkg::*;
+(
+    input logic                  i_clk,
+    input logic                  i_rst_n,
+    input logic [RING_DEPTH-1:0] i_dead,
+
+    // JOB
+    input  logic        i_job_valid,
+    input  jsd_launch_t i_job,
+    output logic        o_job_pop,
+
+    // FROM THE FETCHER AND THE H PACKER
+    input  logic          i_cmd_valid,
+    output logic          o_cmd_ready,
+    input  jsd_dma_cmd_t  i_cmd,
+    input  logic          i_slot_valid,
+    output logic          o_slot_ready,
+    input  jsd_dma_slot_t i_slot,
+
+    // READ DATA
+    input  logic                  i_data_valid,
+    output logic                  o_data_ready,
+    input  logic [AXI_DATA_W-1:0] i_data,
+
+    // Y RECORDS
+    output logic      o_yrec_valid,
+    input  logic      i_yrec_ready,
+    output jsd_yrec_t o_yrec
+);
+
+  localparam int unsigned REC_MAX = NR_MAX + 1;
+  localparam int unsigned BUF_WORDS = 12;
+  localparam int unsigned COUNT_W = $clog2(BUF_WORDS + 1);
+
+  typedef enum logic [1:0] {
+    S_RUN,
+    S_DRAIN,  // discard the job's remaining reads and groups
+    S_EOJ
+  } state_e;
+
+  // JOB STATE
+  logic                 active_r;
+  state_e               state_r;
+  state_e               state_nxt;
+  logic   [ WORD_W-1:0] buf_r        [BUF_WORDS];
+  logic   [COUNT_W-1:0] count_r;
+  logic   [  NSC_W-1:0] sc_r;
+  logic   [REUSE_W-1:0] group_pos_r;
+  logic   [BEATS_W-1:0] burst_beat_r;
+  logic                 slot_end_r;
+  logic                 cmd_end_r;
+  logic   [        3:0] rec_words;
+  logic                 stop;
+  logic                 job_last;
+  logic                 group_last;
+
+  assign rec_words  = i_job.params.nr + 4'(i_job.params.sigma_per_sc);
+  assign stop       = i_dead[i_job.job] || i_job.bad;
+  assign job_last   = sc_r == i_job.params.nsc - 1'b1;
+  assign group_last = job_last || group_pos_r == i_job.params.reuse - 1'b1;
+
+  // OUTPUT REGISTER
+  logic      out_valid_r;
+  jsd_yrec_t out_r;
+  jsd_yrec_t out_nxt;
+  logic      push_ok;
+  logic      emit_rec;
+  logic      emit_eoj;
+
+  assign push_ok = !out_valid_r || i_yrec_ready;
+  assign emit_rec = active_r && state_r == S_RUN && !stop && push_ok && i_slot_valid
+      && !i_slot.marker && count_r >= rec_words;
+  assign emit_eoj = active_r && state_r == S_EOJ && push_ok;
+
+  always_comb begin
+    out_nxt              = '0;
+    out_nxt.job          = i_job.job;
+    out_nxt.sc           = sc_r;
+    out_nxt.slot         = emit_eoj ? '0 : i_slot.slot;
+    out_nxt.eoj          = emit_eoj;
+    out_nxt.bad          = emit_eoj && i_job.bad;
+    out_nxt.group_last   = emit_rec && group_last;
+    out_nxt.vp.nt        = i_job.params.nt;
+    out_nxt.vp.qam       = i_job.params.qam;
+    out_nxt.vp.out_hard  = i_job.params.out_hard;
+    out_nxt.vp.clip      = i_job.params.clip;
+    out_nxt.vp.llr_shift = i_job.params.llr_shift;
+    out_nxt.vp.unbounded = i_job.params.unbounded;
+    out_nxt.vp.budget    = i_job.params.budget;
+    out_nxt.nr           = i_job.params.nr;
+    out_nxt.sigma2inv    = i_job.params.sigma2inv;
+    if (emit_rec) begin
+      for (int a = 0; a < NR_MAX; a++) begin
+        if (a < 32'(i_job.params.nr)) begin
+          out_nxt.y[a] = jsd_sample_t'(buf_r[a]);
+        end
+      end
+      for (int a = 1; a <= NR_MAX; a++) begin
+        if (i_job.params.sigma_per_sc && a == 32'(i_job.params.nr)) begin
+          out_nxt.sigma2inv = buf_r[a][SIGMA_W-1:0];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_valid_r <= 1'b0;
+    end else if (emit_rec || emit_eoj) begin
+      out_valid_r <= 1'b1;
+    end else if (i_yrec_ready) begin
+      out_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (emit_rec || emit_eoj) begin
+      out_r <= out_nxt;
+    end
+  end
+
+  assign o_yrec_valid = out_valid_r && i_rst_n;
+  assign o_yrec       = out_r;
+
+  // READ DATA
+  logic               cmd_data;
+  logic               take;
+  logic               discard;
+  logic               data_fire;
+  logic               burst_end;
+  logic [COUNT_W-1:0] count_after;
+
+  assign cmd_data = i_cmd_valid && !i_cmd.marker;
+  assign count_after = count_r - (emit_rec ? rec_words : '0);
+  assign take        = active_r && state_r == S_RUN && !stop && cmd_data && i_data_valid
+      && count_r <= COUNT_W'(BUF_WORDS - WORDS_PER_BEAT);
+  assign discard = active_r && state_r == S_DRAIN && !cmd_end_r && cmd_data && i_data_valid;
+  assign data_fire = take || discard;
+  assign burst_end = data_fire && burst_beat_r + 1'b1 == i_cmd.beats;
+
+  assign o_data_ready = data_fire;
+
+  // WORD BUFFER
+  logic [ WORD_W-1:0] buf_nxt   [BUF_WORDS];
+  logic [COUNT_W-1:0] count_nxt;
+
+  always_comb begin
+    for (int i = 0; i < BUF_WORDS; i++) begin
+      buf_nxt[i] = emit_rec ? '0 : buf_r[i];
+      for (int k = 1; k <= REC_MAX; k++) begin
+        if (i + k < BUF_WORDS && emit_rec && k == 32'(rec_words)) begin
+          buf_nxt[i] = buf_r[i+k];
+        end
+      end
+      for (int w = 0; w < WORDS_PER_BEAT; w++) begin
+        if (take && 32'(count_after) + w == i) begin
+          buf_nxt[i] = i_data[WORD_W*w+:WORD_W];
+        end
+      end
+    end
+    count_nxt = count_after + (take ? COUNT_W'(WORDS_PER_BEAT) : '0);
+    if (state_r != S_RUN) begin
+      count_nxt = '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int i = 0; i < BUF_WORDS; i++) begin
+      buf_r[i] <= buf_nxt[i];
+    end
+  end
+
+  // GROUPS AND COMMANDS
+  logic drain_slot;
+  logic drain_cmd;
+  logic drain_done;
+
+  assign drain_slot = active_r && state_r == S_DRAIN && !slot_end_r && i_slot_valid;
+  assign drain_cmd = active_r && state_r == S_DRAIN && !cmd_end_r && i_cmd_valid && i_cmd.marker;
+  assign drain_done = (slot_end_r || (drain_slot && i_slot.marker)) && (cmd_end_r || drain_cmd);
+
+  assign o_slot_ready = (emit_rec && group_last) || drain_slot;
+  assign o_cmd_ready = burst_end || drain_cmd;
+
+  // STATE
+  always_comb begin
+    state_nxt = state_r;
+    case (state_r)
+      S_RUN:   if ((emit_rec && job_last) || stop) state_nxt = S_DRAIN;
+      S_DRAIN: if (drain_done) state_nxt = S_EOJ;
+      S_EOJ:   if (emit_eoj) state_nxt = S_RUN;
+      default: state_nxt = S_RUN;
+    endcase
+  end
+
+  assign o_job_pop = emit_eoj;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      active_r <= 1'b0;
+      state_r  <= S_RUN;
+      count_r  <= '0;
+    end else begin
+      if (!active_r) begin
+        active_r <= i_job_valid;
+      end else if (emit_eoj) begin
+        active_r <= 1'b0;
+      end
+      state_r <= active_r ? state_nxt : S_RUN;
+      count_r <= active_r ? count_nxt : '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!active_r) begin
+      sc_r         <= '0;
+      group_pos_r  <= '0;
+      burst_beat_r <= '0;
+      slot_end_r   <= 1'b0;
+      cmd_end_r    <= 1'b0;
+    end else begin
+      if (emit_rec) begin
+        sc_r        <= sc_r + 1'b1;
+        group_pos_r <= group_last ? '0 : group_pos_r + 1'b1;
+      end
+      if (data_fire) begin
+        burst_beat_r <= burst_end ? '0 : burst_beat_r + 1'b1;
+      end
+      if (drain_slot && i_slot.marker) begin
+        slot_end_r <= 1'b1;
+      end
+      if (drain_cmd) begin
+        cmd_end_r <= 1'b1;
+      end
+    end
+  end
+
+  // UNUSED
+  logic unused;
+
+  assign unused = ^{i_job};
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_yrec_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_yrec_valid && !i_yrec_ready |=> o_yrec_valid && $stable(
+      o_yrec
+  ));
+
+  a_slot_of_job :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_slot_ready |-> i_slot.job == i_job.job);
+
+  a_cmd_of_job :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cmd_ready |-> i_cmd.job == i_job.job);
+
+  a_group_matches :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      emit_rec && group_last |-> i_slot.last_group == job_last);
+
+  a_count_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= COUNT_W'(BUF_WORDS));
+
+  a_no_data_past_job :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      active_r && state_r == S_EOJ |-> count_r == '0);
+`endif
+
+endmodule
