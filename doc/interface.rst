@@ -217,9 +217,11 @@ Ring indices
 entry and bit 6 is the wrap bit. Entries from ``CONS_IDX`` up to but not
 including ``PROD_IDX`` are rung. The ring is empty when the two are equal
 and full when they differ only in bit 6. Firmware advances ``PROD_IDX`` by
-writing it. A write that would make more than 64 entries rung, or that
-moves it backwards past ``CONS_IDX``, is ignored with ``PSLVERR`` = 1.
-Writing the current value does nothing.
+writing it. A write is taken when the new value is not behind the current
+one and leaves at most 64 entries rung, that is when (new - ``CONS_IDX``)
+mod 128 is at most 64 and not below (``PROD_IDX`` - ``CONS_IDX``) mod 128.
+Any other write is ignored with ``PSLVERR`` = 1. Writing the current value
+does nothing. ``PADDR[1:0]`` are ignored.
 
 Rung jobs are launched in ring order while ``CTRL.ENABLE`` is set, one
 after another without waiting for the previous job to retire. They retire

@@ -31,7 +31,11 @@ Job flow
   group's vector count as the slot's reference count), then sends the
   group's H as ``jsd_hbeat_t`` beats of four words in column-major order,
   the last one flagged. After the last group of a job (or at once for a bad
-  or killed job) it sends one H beat with ``eoj`` and no data. The slot of a
+  or killed job) it sends one H beat with ``eoj`` and no data. A matrix cut
+  short by a kill is either completed with zero beats or left partial, and
+  staging drops it either way. An allocation request of a job that is
+  killed before its grant is withdrawn, the one exception to the rule that
+  a valid stays up until its transfer. The slot of a
   group is granted before any of its H is read.
 * The mover sends one ``jsd_yrec_t`` per subcarrier in order, after its
   group's H beats, with the group's slot. After the job's last y record

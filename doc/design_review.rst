@@ -1,0 +1,171 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had only the
+requirements and the plan, and a second time later on the same terms. Each
+row below is a case that failed on the plan as first written, its severity,
+the fix that the design now carries, and the test or run that covers it.
+A cover that has not run yet says so.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Cover
+   * - R1. 4x4 16-QAM at reuse 4 with H and y in one read buffer: a y waiting
+       for its group's Q^H holds the next group's H back, so only one matrix
+       is ever in the QR and throughput falls to about 0.1 to 0.2 vectors
+       per cycle against the 0.34 that 90% utilization needs.
+     - high
+     - H and y are separate streams with separate buffers and credits. y
+       waits in the y buffer of ``jsd_qhy``. H runs ahead by as many groups
+       as there are free slots.
+     - Utilization measurement at the operating point (mm) and a check that
+       several matrices are in the QR at once. Not run yet.
+   * - R2. The same job with one burst per record: H and y of a group sit at
+       different addresses, so bursts are 4 beats and 16 outstanding bursts
+       hold only 64 beats, 0.32 beat per cycle at 200-cycle latency against
+       0.8 needed.
+     - high
+     - Each stream issues full 16-beat bursts that span records, with its
+       own ID and credits, giving about 170 beats in flight.
+     - Read-bandwidth measurement with 200-cycle memory latency, and the
+       utilization measurement. Not run yet.
+   * - R3. Per-engine staging: at budget 32 a vector staged behind full
+       searches starts at about cycle 132 while the next one, staged on an
+       engine with a short search, starts at about 53 and must then wait
+       past its bound. Across jobs, a budget-32 vector behind a budget-1024
+       or unbounded one waits thousands of cycles.
+     - high
+     - No staging. The oldest vector goes to the first context that frees,
+       and only when no older unreleased vector has a later deadline.
+     - Latency-bound checker on every vector of every top-level test, a
+       directed job of budget 1024 or unbounded followed by budget 32, and
+       an assertion that grants are in order. Not run yet.
+   * - R4. nt=2 nr=2 4096-QAM LLR output, budget 2, reuse 16: the output runs
+       at about 0.44 to 0.59 vectors per cycle and the ROB fills, so a new
+       vector has about 63 records ahead of it, 107 to 143 cycles of output
+       against a bound of 72.
+     - high
+     - ``jsd_disp`` also admits a vector only when the output queued ahead
+       of it drains within its window at the assumed output rate.
+     - Directed small-budget, large-record test with 25% write ready low and
+       the latency-bound checker. Not run yet.
+   * - R5. Jobs A and B in flight, A gets SLVERR: clearing everything loses
+       B, and clearing A alone leaves its slot counts and ROB entries stuck,
+       so a few errors hang the block.
+     - high
+     - Errors and abort act per job. Every record carries its ring index,
+       killed records pass through and release their resources in order, an
+       end-of-job marker frees the rest and retires the job.
+     - Error responses on an H read, a y read and a write of A with B in
+       flight (B checked bit-exact), repeated past 64 slots, and abort with
+       48 vectors in flight and the ROB full. Not run yet.
+   * - R6. nt=2 nr=2 4096-QAM hard, unbounded: a small nonzero diagonal
+       saturates a fixed-point reciprocal, the slice lands several levels off
+       and the staircase removes the ML point.
+     - medium
+     - The reciprocal is normalized (mantissa and shift) and the slice is
+       corrected exactly, so rank order is metric order. A zero diagonal
+       makes every level tie, with p0 = 0.
+     - Near-singular and zero columns at 4096-QAM checked against the
+       exhaustive fixed-point search. Not run yet.
+   * - R7. nt=8 nr=9 passed every listed check, and ``budget=inf`` failed the
+       range check under any encoding.
+     - high
+     - nr must lie in nt to 8, every field is checked against its datapath,
+       and 0xFFFF encodes an unbounded budget, exempt from the range check.
+     - A bad descriptor between two good jobs for each rule, and unbounded
+       jobs in the accuracy runs. Not run yet.
+   * - R8. One 16-QAM level with (1,0) over the level radius: the first mask
+       rule kept (1,1), (1,2) and (1,3) alive, spending budget on pairs that
+       the staircase removes.
+     - medium
+     - next[i] = A(i) and A(i-1) with off-grid neighbours alive, in the RTL,
+       the model and the proofs.
+     - Hand-worked level in the model's self-test and in the engine test,
+       and a proof that no visited pair lies in a removed quadrant. Not run
+       yet.
+   * - R9. The stream build carries at most one 64-bit beat per cycle, 0.25
+       vectors per cycle at 4x4 reuse 4, so it can never queue 48 vectors at
+       the operating point.
+     - medium
+     - Utilization is measured on the mm build. The stream build's figure is
+       reported beside it as ingress-limited, in the known-issues list.
+     - Utilization runs on both builds. Not run yet.
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Cover
+   * - S1. A is killed while some of its matrices are still in staging or in
+       the QR. Its end marker passes ``jsd_disp`` and frees its slots, B gets
+       slot 5, and A's old matrix then lands in slot 5, so B is detected
+       with A's channel and reports success.
+     - high
+     - The end marker travels on the H path too. ``jsd_hbuf`` frees a
+       killed job's slots only after that marker has left ``jsd_qrd``, and
+       the job's entry in the reorder buffer, and so its retirement, waits
+       for that.
+     - Kill during QR, followed by a job checked bit-exact. Not run yet.
+   * - S2. A killed job retires while write bursts it sent with strobes on
+       are still unanswered. Firmware reuses the buffer and the late writes
+       land in it.
+     - high
+     - A killed job retires only after every write burst it issued has its
+       response, like a normal job.
+     - Abort with a slow write-response path and a memory model that
+       commits on acceptance, checking that no write of the job lands after
+       its retirement. Not run yet.
+   * - S3. Stream build: a job aborted mid-input leaves the source still
+       sending its beats, so either the next job is killed by the order
+       check or its beats are discarded, and the killed job's packet never
+       gets TLAST.
+     - high
+     - Every job's input ends with TLAST, a killed or malformed job's input
+       is discarded through it, and a partly sent packet is closed by one
+       beat with TKEEP 0 and TLAST.
+     - Stream build not built yet. The rule is in the specification and
+       the cases are in the test plan.
+   * - S4. Reset with 16 read bursts outstanding: the old beats come back
+       after reset with the same IDs and are taken as the new job's H and y.
+     - high
+     - The specification requires the reset to be asserted with the reset
+       of the attached AXI path, or the block to be idle (abort, then BUSY
+       low) before a reset of the block alone.
+     - Reset in mid-traffic with the memory model reset too, then a job
+       checked bit-exact. Not run yet.
+   * - S5. A fixed binary point for the 18-bit R: full-scale 4-QAM columns
+       need every bit as integer, while correctly scaled 8x8 4096-QAM
+       channels (components about 32) leave R rounded at 2^-7 relative, far
+       over the 2^-12 residual target.
+     - high
+     - Every matrix is normalized by a power of two before the QR (the
+       matrix exponent). R and ybar are held at that scale, and the exponent
+       goes to the LLR scaling, where it cancels.
+     - QR residual measured on small-scale 8x8 channels in the model's
+       self-test and the QR unit test. Not run yet.
+   * - S6. 8x8 4096-QAM LLR, budget 128, 48 idle contexts: the 48th vector
+       is granted at about cycle 141 with 282 output beats ahead, which fit
+       its window if draining started at the grant. Nothing can leave before
+       the first vector's search ends at 512, so it leaves at about 800,
+       past its deadline of 717.
+     - high
+     - A grant is made only if the latest search end among the vector and
+       every older unreleased one, plus the transfer of every unsent result
+       up to and including its own, falls within its deadline.
+     - Directed 8x8 4096-QAM budget-128 test with the latency-bound checker.
+       Not run yet.

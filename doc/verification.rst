@@ -1,0 +1,213 @@
+Jungfrau-SD verification
+========================
+
+The block is checked at the top level of the mm build by a directed
+SystemVerilog testbench (``dv/tb``) that runs tests written by a Python
+generator (``dv/gen/gen_test.py``). The generator takes a short scenario from
+``dv/tests/cases``, draws channels, symbols and noise, lays out the memory,
+and asks the bit-exact transaction-level model (``dv/model``) for every
+output byte, status word and interrupt bit. The testbench reads the result as
+a line-oriented test file, drives the block and compares. Neither the
+generator nor the testbench looks at the RTL, and no expected value comes
+from the design.
+
+Testbench
+---------
+
+The testbench top (``jsd_tb_top``) instantiates ``jsd_top`` with its default
+engine count and the components below. The clock runs at 360 MHz. A
+sequencer executes the test file line by line. The file format is given in
+the docstring of the generator.
+
+=====================  =======================================================
+component              function
+=====================  =======================================================
+``jsd_tb_apb``         APB4 requester. It drives on the falling edge and
+                       samples just before the rising edge, owns the reset,
+                       and reads ``ID`` with its setup phase in the first
+                       cycle after every reset.
+``jsd_tb_axi_mem``     Behavioral AXI4 memory slave, 128 bits. Read latency
+                       is 1 to 200 cycles, with 10% of the bursts 201 to 320.
+                       Any number of reads can be outstanding, and beats of
+                       the two read IDs interleave at random. Every ready and
+                       the ``rvalid`` and ``bvalid`` timing are low 25% of the
+                       cycles from a fixed seed. Writes are committed per
+                       strobe. Address ranges can answer SLVERR or DECERR.
+                       Its AXI state is reset with the block.
+``jsd_tb_axi_check``   Master-side protocol checker (see below).
+``jsd_tb_trace``       Trace port and read-order checker.
+``jsd_tb_pkg``         Register map, status bits, random streams, the memory
+                       image with its expected bytes, and the job registry.
+=====================  =======================================================
+
+``wready`` and ``awready`` are low in exactly one random cycle of every
+aligned block of four. The latency bound assumes that the output path accepts
+data at least three cycles in four, and a purely random 25% would break that
+assumption over short windows. The other readies are low at random in 25% of
+the cycles.
+
+Every random stream of the testbench is an xorshift generator seeded from the
+test seed, so a run repeats in either simulator. The two simulators draw in a
+different order in some places, so a given seed gives the same checks but
+not the same cycle-by-cycle traffic in both.
+
+Checks
+~~~~~~
+
+* Every output byte of a job that retired without a kill equals the model's
+  byte, and every byte of its region was written. A killed job may leave
+  bytes unwritten, but every byte it wrote must equal the model's.
+* No byte outside a registered output region is written. Bad jobs write
+  nothing.
+* ``JOB_STAT`` of every job, ``LAST_STAT``, ``CONS_IDX``, ``IRQ_STATUS``,
+  ``o_irq`` before and after a write-one-to-clear, and ``VECTORS`` where no job
+  was killed.
+* Dispatches follow the job order and subcarrier order, and every release
+  matches the oldest unreleased dispatch, so every vector leaves exactly once
+  and in order. A job that retires without a kill dispatched and released all
+  its vectors.
+* Every vector of a bounded budget leaves within 4 x ``budget`` + 64 cycles of
+  its dispatch.
+* H reads use ID 0 and y reads ID 1. Each ID reads the regions of the jobs in
+  ring order, each from its start, in consecutive whole beats, never past the
+  last beat of the region. A job that retires without a kill read both
+  regions completely.
+* AXI rules: ``AxSIZE`` 4, INCR, ``AxLEN`` at most 15, 16-byte aligned
+  addresses, no burst across 4 KB, fixed ``AxCACHE``, ``AxPROT`` and IDs, at
+  most 16 read and 16 write bursts outstanding, ``wlast`` on the last beat, no
+  write data ahead of its address, valid held with a stable payload until
+  ready (concurrent assertions), and no write burst left without a response
+  at the end.
+* Reset: while the reset has been low for more than a cycle, every AXI valid
+  and ready, ``PREADY``, ``o_irq`` and both trace valids are low. After reset,
+  none of them is unknown.
+* Where a scenario asks for it, engine utilization from the performance
+  counters (``BUSY / (CYCLES x engines)``) over a window of dispatches.
+* A cycle watchdog ends the test as failed when the test file's limit is
+  reached, and every poll has its own limit.
+
+The generator also checks the model. For an unbounded budget every vector's
+hard decision and metric must equal the exhaustive fixed-point search of
+``dv/model/jsd_exhaustive.py``, and a scenario whose constellation is too
+large for that search is refused.
+
+Abort and reset
+~~~~~~~~~~~~~~~
+
+An abort is written after a chosen number of dispatches. Jobs rung before it
+may retire with their own outcome or with ``ABORTED``, because the exact
+cycle of the abort against each retirement is not fixed by the test. At
+least one must be aborted, and jobs rung after it must run normally.
+
+A reset in mid-traffic is applied to the block and to the memory's AXI state
+together, as the specification requires. The jobs in flight are abandoned
+without checks, the ring restarts at index 0, and the jobs rung after the
+reset use fresh output regions and are checked in full.
+
+Tests
+-----
+
+The tests are listed in ``dv/tests/mm.list`` and run with ``make test``
+(``SIM=verilator`` for the second simulator). Each top-level test rule
+generates its test file into the test's build folder with the list's seed and
+then runs the testbench. The component tests check the testbench on its own.
+
+=============================  ===============================================
+test                           checks
+=============================  ===============================================
+``tb_apb``                     APB driver against a behavioral completer with
+                               random wait states: first-cycle access after
+                               reset, strobes, PSLVERR, write-one-to-clear
+``tb_axi``                     AXI memory and protocol checker under a random
+                               master: data, per-strobe commit, error ranges,
+                               16 outstanding reads, ID interleaving, slow
+                               reads
+``tb_axi_faults``              protocol checker against planted faults
+                               (4 KB crossing, ``AxLEN``, alignment, IDs,
+                               size, burst type, 17 outstanding reads, data
+                               or response with nothing outstanding, write
+                               data ahead of its address, early ``wlast``,
+                               valids in reset), each of which must be
+                               reported
+``tb_trace``                   trace and read-order checker, clean traffic and
+                               nine planted faults, each of which must be
+                               reported
+``top_smoke_2x2_hard``         2x2 4-QAM, one job, hard output
+``top_smoke_2x2_llr``          2x2 4-QAM, one job, LLR output
+``top_nt1_qam4``               Nt 1, 4-QAM, hard and LLR, budget 1 (= Nt)
+``top_nt1_qam16_nr4``          Nt 1, 16-QAM, nr 4 and 2
+``top_nt2_qam16_b32_r4``       2x2 16-QAM, budget 32, reuse 4
+``top_nt2_nr4_mixed_bnt``      nr > nt, mixed 16/4-QAM, budget Nt, reuse 1
+``top_nt2_unbounded``          unbounded budget, hard and LLR
+``top_sigma_per_sc``           1/σ² per subcarrier, short last group
+``top_back_to_back``           six jobs in one doorbell, budget 1024 ahead of
+                               budget 32, ``sigma2inv`` 0
+``top_bad_<rule>``             a bad descriptor between two good jobs, one
+                               test for each of the 23 rules of the generator
+``top_err_h_read``             SLVERR on an H read of the middle of three jobs
+``top_err_y_read``             DECERR on a y read of the middle job
+``top_err_write``              SLVERR on a write of the middle job
+``top_abort_mid``              abort after 30 dispatches of three jobs, then a
+                               new job
+``top_reset_mid``              reset after 20 dispatches, then two new jobs
+``top_singular``               zero and near-zero channel column
+``top_corner_4096``            4096-QAM corner symbols, unbounded budget
+``top_bound_small_budget``     2x2 4096-QAM LLR, budget 2, reuse 16, where
+                               the output path sets the pace
+``top_workload_4x4_16``        4x4 16-QAM, unbounded and budget 32
+``top_workload_3x3_64``        3x3 64-QAM, unbounded, hard and LLR
+``top_util_4x4_16``            engine utilization of at least 90% at 4x4
+                               16-QAM LLR, budget 32, 12 dB, reuse 4, counted
+                               by the performance counters from dispatch 64 to
+                               dispatch 520 of 640
+=============================  ===============================================
+
+Cover points
+------------
+
+The testbench prints these figures at the end of every top-level run. They
+are statistics lines today, not covergroups, and nothing yet fails a run that
+misses one.
+
+==============================================  ==============================
+cover point                                     where it is seen
+==============================================  ==============================
+16 read bursts outstanding                      memory, ``max outstanding``
+read slower than 200 cycles                     memory, ``slow reads``
+read beats of the two IDs interleaved           memory, ``read ID switches``
+error response on an H read, a y read, a write  memory, error beat counts
+write bursts outstanding above 1                memory, ``max outstanding``
+APB wait states                                 APB driver
+48 vectors in flight (dispatched, not left)     trace, ``vectors in flight``
+latency close to the bound                      trace, ``max latency``
+each QAM order, nt 1 to 4, nr above nt          scenarios
+budget Nt, 32, 1024 and unbounded               scenarios
+reuse 1, 4 and a short last group               scenarios
+1/σ² per job, per subcarrier and 0              scenarios
+``SINGULAR``, ``BAD_DESC``, ``BUS_ERR``,        status checks
+``ABORTED``
+interrupt ``DONE``, ``ERROR`` and ``SINGULAR``  ``IRQ_STATUS`` checks
+==============================================  ==============================
+
+Status
+------
+
+What has been run so far:
+
+* ``tb_apb``, ``tb_axi``, ``tb_axi_faults`` and ``tb_trace`` pass in both
+  simulators.
+* Every scenario generates, and every unbounded-budget vector in them agrees
+  with the exhaustive search.
+* The top-level testbench was compiled in both simulators and run against a
+  port-compatible stand-in for the block, which only checked that the
+  sequencer, the checks and the failure path work.
+
+What has not been run:
+
+* No top-level test has run against the RTL yet, because not every unit
+  elaborates. The top-level tests are listed as known issues until they do.
+* No run has started the block from a random initial state in the default
+  simulator. The Verilator runs start every variable at random.
+* The protocol checker's concurrent assertions have not been shown to fire
+  on a planted fault.
+* The stream build has no top-level testbench yet.
