@@ -1,0 +1,210 @@
+// Eight complex multipliers and the row sums of Q^H y, rounded to the ybar scale.
+module jsd_qhy_mac
+  import jsd_pkg::*;
+#(
+    parameter int unsigned TAG_W = 3
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // ISSUE
+    input logic                      i_valid,
+    input logic        [  TAG_W-1:0] i_tag,
+    input logic        [LEVEL_W-1:0] i_base,      // first row of this cycle
+    input logic        [        1:0] i_rows_log,  // log2 of rows per cycle
+    input logic                      i_last,      // last cycle of the vector
+    input logic        [  EXP_W-1:0] i_exponent,
+    input jsd_qval_t   [ NR_MAX-1:0] i_qh,        // lane operands
+    input jsd_sample_t [ NR_MAX-1:0] i_y,
+
+    // ROW RESULTS
+    output logic                    o_valid,
+    output logic      [  TAG_W-1:0] o_tag,
+    output logic      [LEVEL_W-1:0] o_base,
+    output logic      [        1:0] o_rows_log,
+    output logic                    o_last,
+    output jsd_yval_t [        3:0] o_ybar
+);
+
+  localparam int unsigned LANES = NR_MAX;
+  localparam int unsigned STAGES = 8;
+  localparam int unsigned PROD_W = QH_W + SAMPLE_W;  // 34
+  localparam int unsigned CPLX_W = PROD_W + 1;
+  localparam int unsigned PAIR_W = CPLX_W + 1;
+  localparam int unsigned QUAD_W = PAIR_W + 1;
+  localparam int unsigned SUM_W = QUAD_W + 1;  // 38
+  localparam int unsigned ROUND_W = SUM_W + 1;
+  localparam int unsigned SHIFT_BASE = 17;
+
+  typedef struct packed {
+    logic signed [SUM_W-1:0] im;
+    logic signed [SUM_W-1:0] re;
+  } sum_t;
+
+  typedef struct packed {
+    logic signed [ROUND_W-1:0] im;
+    logic signed [ROUND_W-1:0] re;
+  } round_t;
+
+  // CONTROL PIPE
+  logic [STAGES-1:0]              valid_r;
+  logic [STAGES-1:0][  TAG_W-1:0] tag_r;
+  logic [STAGES-1:0][LEVEL_W-1:0] base_r;
+  logic [STAGES-1:0][        1:0] rows_log_r;
+  logic [STAGES-1:0]              last_r;
+  logic [STAGES-2:0][  EXP_W-1:0] exponent_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r <= '0;
+    end else begin
+      valid_r <= {valid_r[STAGES-2:0], i_valid};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    tag_r      <= {tag_r[STAGES-2:0], i_tag};
+    base_r     <= {base_r[STAGES-2:0], i_base};
+    rows_log_r <= {rows_log_r[STAGES-2:0], i_rows_log};
+    last_r     <= {last_r[STAGES-2:0], i_last};
+    exponent_r <= {exponent_r[STAGES-3:0], i_exponent};
+  end
+
+  // OPERANDS
+  jsd_qval_t   [LANES-1:0] qh_r;
+  jsd_sample_t [LANES-1:0] y_r;
+
+  always_ff @(posedge i_clk) begin
+    qh_r <= i_qh;
+    y_r  <= i_y;
+  end
+
+  // REAL PRODUCTS
+  logic signed [PROD_W-1:0] prod_rr_r[LANES];
+  logic signed [PROD_W-1:0] prod_ii_r[LANES];
+  logic signed [PROD_W-1:0] prod_ri_r[LANES];
+  logic signed [PROD_W-1:0] prod_ir_r[LANES];
+
+  always_ff @(posedge i_clk) begin
+    for (int l = 0; l < LANES; l++) begin
+      prod_rr_r[l] <= PROD_W'(qh_r[l].re) * PROD_W'(y_r[l].re);
+      prod_ii_r[l] <= PROD_W'(qh_r[l].im) * PROD_W'(y_r[l].im);
+      prod_ri_r[l] <= PROD_W'(qh_r[l].re) * PROD_W'(y_r[l].im);
+      prod_ir_r[l] <= PROD_W'(qh_r[l].im) * PROD_W'(y_r[l].re);
+    end
+  end
+
+  // COMPLEX PRODUCTS
+  logic signed [CPLX_W-1:0] cplx_re_r[LANES];
+  logic signed [CPLX_W-1:0] cplx_im_r[LANES];
+
+  always_ff @(posedge i_clk) begin
+    for (int l = 0; l < LANES; l++) begin
+      cplx_re_r[l] <= CPLX_W'(prod_rr_r[l]) - CPLX_W'(prod_ii_r[l]);
+      cplx_im_r[l] <= CPLX_W'(prod_ri_r[l]) + CPLX_W'(prod_ir_r[l]);
+    end
+  end
+
+  // ADDER TREE
+  logic signed [PAIR_W-1:0] pair_re_r     [4];
+  logic signed [PAIR_W-1:0] pair_im_r     [4];
+  logic signed [PAIR_W-1:0] pair_re_hold_r[4];
+  logic signed [PAIR_W-1:0] pair_im_hold_r[4];
+  logic signed [QUAD_W-1:0] quad_re_r     [2];
+  logic signed [QUAD_W-1:0] quad_im_r     [2];
+  sum_t        [       3:0] rows_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int p = 0; p < 4; p++) begin
+      pair_re_r[p] <= PAIR_W'(cplx_re_r[2*p]) + PAIR_W'(cplx_re_r[2*p+1]);
+      pair_im_r[p] <= PAIR_W'(cplx_im_r[2*p]) + PAIR_W'(cplx_im_r[2*p+1]);
+    end
+    for (int h = 0; h < 2; h++) begin
+      quad_re_r[h] <= QUAD_W'(pair_re_r[2*h]) + QUAD_W'(pair_re_r[2*h+1]);
+      quad_im_r[h] <= QUAD_W'(pair_im_r[2*h]) + QUAD_W'(pair_im_r[2*h+1]);
+    end
+    pair_re_hold_r <= pair_re_r;
+    pair_im_hold_r <= pair_im_r;
+  end
+
+  // ROW SELECT
+  // Rows per cycle follow the antenna count: one row of eight lanes, two
+  // rows of four or four rows of two.
+  always_ff @(posedge i_clk) begin
+    rows_r <= '0;
+    case (rows_log_r[4])
+      2'd0: begin
+        rows_r[0].re <= SUM_W'(quad_re_r[0]) + SUM_W'(quad_re_r[1]);
+        rows_r[0].im <= SUM_W'(quad_im_r[0]) + SUM_W'(quad_im_r[1]);
+      end
+      2'd1: begin
+        for (int h = 0; h < 2; h++) begin
+          rows_r[h].re <= SUM_W'(quad_re_r[h]);
+          rows_r[h].im <= SUM_W'(quad_im_r[h]);
+        end
+      end
+      default: begin
+        for (int p = 0; p < 4; p++) begin
+          rows_r[p].re <= SUM_W'(pair_re_hold_r[p]);
+          rows_r[p].im <= SUM_W'(pair_im_hold_r[p]);
+        end
+      end
+    endcase
+  end
+
+  // ROUNDING
+  // The shift 17 - E is at least 2, so the half-LSB term always applies.
+  round_t [        3:0] rounded_r;
+  logic   [ROUND_W-1:0] half;
+  logic   [        4:0] shift_in;
+
+  assign shift_in = 5'(SHIFT_BASE) - 5'(exponent_r[5]);
+  assign half     = ROUND_W'(1) << (shift_in - 5'd1);
+
+  always_ff @(posedge i_clk) begin
+    for (int r = 0; r < 4; r++) begin
+      rounded_r[r].re <= ROUND_W'(rows_r[r].re) + $signed(half);
+      rounded_r[r].im <= ROUND_W'(rows_r[r].im) + $signed(half);
+    end
+  end
+
+  // SHIFT AND SATURATION
+  localparam logic signed [ROUND_W-1:0] YBAR_HI = ROUND_W'((1 << (YBAR_W - 1)) - 1);
+  localparam logic signed [ROUND_W-1:0] YBAR_LO = -ROUND_W'(1 << (YBAR_W - 1));
+
+  function automatic logic signed [YBAR_W-1:0] sat_ybar(input logic signed [ROUND_W-1:0] value);
+    if (value > YBAR_HI) begin
+      return YBAR_HI[YBAR_W-1:0];
+    end else if (value < YBAR_LO) begin
+      return YBAR_LO[YBAR_W-1:0];
+    end
+    return value[YBAR_W-1:0];
+  endfunction
+
+  logic      [4:0] shift_out;
+  jsd_yval_t [3:0] ybar_r;
+
+  assign shift_out = 5'(SHIFT_BASE) - 5'(exponent_r[6]);
+
+  always_ff @(posedge i_clk) begin
+    for (int r = 0; r < 4; r++) begin
+      ybar_r[r].re <= sat_ybar(rounded_r[r].re >>> shift_out);
+      ybar_r[r].im <= sat_ybar(rounded_r[r].im >>> shift_out);
+    end
+  end
+
+  assign o_valid    = valid_r[STAGES-1];
+  assign o_tag      = tag_r[STAGES-1];
+  assign o_base     = base_r[STAGES-1];
+  assign o_rows_log = rows_log_r[STAGES-1];
+  assign o_last     = last_r[STAGES-1];
+  assign o_ybar     = ybar_r;
+
+  // ASSERTIONS
+  a_issue_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_valid));
+
+  a_rows_log_legal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> i_rows_log <= 2'd2);
+
+endmodule

@@ -1,0 +1,389 @@
+// Result bus arbitration and the scaling lanes that turn result beats into entry rows.
+module jsd_rob_scale
+  import jsd_pkg::*;
+  import jsd_rob_pkg::*;
+#(
+    parameter int unsigned ENGINES = NUM_ENGINES
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_run,    // low in reset, no beat is taken
+
+    // RESULT BUS
+    input  logic     [ENGINES-1:0] i_res_valid,
+    output logic     [ENGINES-1:0] o_res_ready,
+    input  jsd_res_t [ENGINES-1:0] i_res,
+
+    // ENTRY PARAMETERS, READ BY TAG
+    output logic                            o_meta_rd_en,
+    output logic                [ROB_W-1:0] o_meta_rd_tag,
+    input  jsd_rob_scale_meta_t             i_meta,
+
+    // ROW WRITE AND COMPLETION
+    output logic                  o_wr_valid,
+    output logic [ROW_ADDR_W-1:0] o_wr_addr,
+    output logic [     ROW_W-1:0] o_wr_data,
+    output logic                  o_done_valid,
+    output logic [     ROB_W-1:0] o_done_tag,
+    output logic                  o_done_killed
+);
+
+  localparam int unsigned ENG_INDEX_W = ENGINES > 1 ? $clog2(ENGINES) : 1;
+  localparam int unsigned PROD_W = METRIC_W + SIGMA_W;
+  localparam int unsigned SUM_W = PROD_W + 2;
+  localparam int unsigned LANE_POS_W = OFFSET_W;
+  localparam int unsigned BIT_W = 4;
+
+  typedef logic [NT_MAX-1:0][1:0][PAM_W-1:0] xml_t;
+
+  // ARBITRATION
+  // The grant is registered, so ready never depends on this cycle's valid.
+  // It is worked out from the valids one cycle earlier. An engine that
+  // still shows valid keeps it until its beat is taken, and the engine just
+  // served is granted again only when nobody else asks, in case its next
+  // beat follows at once.
+  logic [    ENGINES-1:0] grant_r;
+  logic [    ENGINES-1:0] grant_nxt;
+  logic [    ENGINES-1:0] mask_r;  // engines after the last one served
+  logic [    ENGINES-1:0] mask_now;
+  logic [    ENGINES-1:0] accepted;
+  logic [    ENGINES-1:0] masked;
+  logic [    ENGINES-1:0] pick_from;
+  logic [ENG_INDEX_W-1:0] grant_index;
+  logic                   accept;
+
+  assign accepted  = grant_r & i_res_valid;
+  assign accept    = accepted != '0;
+  assign mask_now  = accept ? ~(accepted | (accepted - 1'b1)) : mask_r;
+  assign masked    = i_res_valid & mask_now;
+  assign pick_from = masked != '0 ? masked : i_res_valid;
+  assign grant_nxt = pick_from & (~pick_from + 1'b1);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      grant_r <= '0;
+      mask_r  <= '1;
+    end else begin
+      grant_r <= i_run ? grant_nxt : '0;
+      mask_r  <= mask_now;
+    end
+  end
+
+  always_comb begin
+    grant_index = '0;
+    for (int e = 0; e < ENGINES; e++) begin
+      if (grant_r[e]) begin
+        grant_index = grant_index | ENG_INDEX_W'(e);
+      end
+    end
+  end
+
+  assign o_res_ready = grant_r;
+
+  // S1 BEAT
+  logic                       s1_valid_r;
+  logic     [ENG_INDEX_W-1:0] s1_engine_r;
+  jsd_res_t                   s1_res_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s1_valid_r <= 1'b0;
+    end else begin
+      s1_valid_r <= accept;
+    end
+  end
+
+  jsd_res_t granted_res;
+
+  always_comb begin
+    granted_res = '0;
+    for (int e = 0; e < ENGINES; e++) begin
+      granted_res = granted_res | (grant_r[e] ? i_res[e] : '0);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (accept) begin
+      s1_engine_r <= grant_index;
+      s1_res_r    <= granted_res;
+    end
+  end
+
+  assign o_meta_rd_en  = s1_valid_r;
+  assign o_meta_rd_tag = s1_res_r.tag;
+
+  // ML levels come with the first beat only, so they are kept per engine
+  // for the later beats of the same result.
+  xml_t xml_store_r[1 << ENG_INDEX_W];
+  xml_t s1_xml;
+
+  assign s1_xml = s1_res_r.first ? s1_res_r.xml : xml_store_r[s1_engine_r];
+
+  always_ff @(posedge i_clk) begin
+    if (s1_valid_r && s1_res_r.first) begin
+      xml_store_r[s1_engine_r] <= s1_res_r.xml;
+    end
+  end
+
+  // S2 LANE MAP
+  logic     s2_valid_r;
+  jsd_res_t s2_res_r;
+  xml_t     s2_xml_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s2_valid_r <= 1'b0;
+    end else begin
+      s2_valid_r <= s1_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    s2_res_r <= s1_res_r;
+    s2_xml_r <= s1_xml;
+  end
+
+  logic [NT_MAX-1:0][INDEX_W-1:0]    level_index;
+  logic [NT_MAX-1:0][LANE_POS_W-1:0] level_last;
+  logic [LLR_LANES-1:0][LEVEL_W-1:0] lane_level;
+  logic [LLR_LANES-1:0][BIT_W-1:0]   lane_bit;
+
+  function automatic logic [PAM_W-1:0] gray(input logic [PAM_W-1:0] level);
+    return level ^ (level >> 1);
+  endfunction
+
+  always_comb begin
+    for (int k = 0; k < NT_MAX; k++) begin
+      level_index[k] = (INDEX_W'(gray(s2_xml_r[k][1])) << i_meta.level_code[k]) |
+          INDEX_W'(gray(s2_xml_r[k][0]));
+      level_last[k] = i_meta.level_offset[k] + LANE_POS_W'({i_meta.level_code[k], 1'b0})
+          - LANE_POS_W'(1);
+    end
+    for (int j = 0; j < LLR_LANES; j++) begin
+      logic [LANE_POS_W-1:0] position;
+      position      = {s2_res_r.beat, 4'(j)};
+      lane_level[j] = '0;
+      lane_bit[j]   = '0;
+      for (int k = 0; k < NT_MAX; k++) begin
+        if (NT_W'(k) < i_meta.nt && position >= i_meta.level_offset[k]
+            && position <= level_last[k]) begin
+          lane_level[j] = LEVEL_W'(k);
+          lane_bit[j]   = BIT_W'(level_last[k] - position);
+        end
+      end
+    end
+  end
+
+  // S3 PRODUCTS AND ML BITS
+  logic                                             s3_valid_r;
+  jsd_res_t                                         s3_res_r;
+  jsd_rob_scale_meta_t                              s3_meta_r;
+  logic                [   NT_MAX-1:0][INDEX_W-1:0] s3_level_index_r;
+  logic                [LLR_LANES-1:0][LEVEL_W-1:0] s3_lane_level_r;
+  logic                [LLR_LANES-1:0][  BIT_W-1:0] s3_lane_bit_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s3_valid_r <= 1'b0;
+    end else begin
+      s3_valid_r <= s2_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    s3_res_r         <= s2_res_r;
+    s3_meta_r        <= i_meta;
+    s3_level_index_r <= level_index;
+    s3_lane_level_r  <= lane_level;
+    s3_lane_bit_r    <= lane_bit;
+  end
+
+  logic [ROW_W-1:0] hard_row;
+
+  always_comb begin
+    hard_row                            = '0;
+    hard_row[HARD_METRIC_LSB+:METRIC_W] = s3_res_r.metric;
+    hard_row[HARD_EXP_LSB+:EXP_W]       = s3_meta_r.exponent;
+    for (int s = 0; s < NT_MAX; s++) begin
+      if (NT_W'(s) < s3_meta_r.nt) begin
+        hard_row[HARD_INDEX_LSB+INDEX_W*s+:INDEX_W] = s3_level_index_r[s3_meta_r.stream_level[s]];
+      end
+    end
+  end
+
+  function automatic logic index_bits(input logic [INDEX_W-1:0] index,
+                                      input logic [BIT_W-1:0] bit_pos);
+    logic [(1<<BIT_W)-1:0] padded;
+    padded = (1 << BIT_W)'(index);
+    return padded[bit_pos];
+  endfunction
+
+  // S4 ROUNDING TERM
+  logic                 s4_valid_r;
+  logic [    ROB_W-1:0] s4_tag_r;
+  logic                 s4_killed_r;
+  logic                 s4_last_r;
+  logic [   BEAT_W-1:0] s4_beat_r;
+  logic                 s4_hard_r;
+  logic [      T_W-1:0] s4_shift_r;
+  logic [   CLIP_W-1:0] s4_clip_r;
+  logic [    ROW_W-1:0] s4_hard_row_r;
+  logic [   PROD_W-1:0] s4_prod_r       [LLR_LANES];
+  logic [LLR_LANES-1:0] s4_ml_bit_r;
+  logic [LLR_LANES-1:0] s4_no_counter_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s4_valid_r <= 1'b0;
+    end else begin
+      s4_valid_r <= s3_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    s4_tag_r      <= s3_res_r.tag;
+    s4_killed_r   <= s3_res_r.killed;
+    s4_last_r     <= s3_res_r.last;
+    s4_beat_r     <= s3_res_r.beat;
+    s4_hard_r     <= s3_meta_r.out_hard;
+    s4_shift_r    <= s3_meta_r.shift;
+    s4_clip_r     <= s3_meta_r.clip;
+    s4_hard_row_r <= hard_row;
+    for (int j = 0; j < LLR_LANES; j++) begin
+      s4_prod_r[j]       <= PROD_W'(s3_res_r.lanes[j].delta) * PROD_W'(s3_meta_r.sigma2inv);
+      s4_ml_bit_r[j]     <= index_bits(s3_level_index_r[s3_lane_level_r[j]], s3_lane_bit_r[j]);
+      s4_no_counter_r[j] <= s3_res_r.lanes[j].no_counter;
+    end
+  end
+
+  // S5 ROUNDED SUM
+  // rnd(v, t) is 0 for every t above PROD_W, so the half term is only
+  // formed up to there.
+  logic [SUM_W-1:0] half;
+
+  assign half = s4_shift_r != '0 && s4_shift_r <= T_W'(PROD_W + 1) ? SUM_W'(1) << (s4_shift_r - T_W'(1)) : '0;
+
+  logic                 s5_valid_r;
+  logic [    ROB_W-1:0] s5_tag_r;
+  logic                 s5_killed_r;
+  logic                 s5_last_r;
+  logic [   BEAT_W-1:0] s5_beat_r;
+  logic                 s5_hard_r;
+  logic [      T_W-1:0] s5_shift_r;
+  logic [   CLIP_W-1:0] s5_clip_r;
+  logic [    ROW_W-1:0] s5_hard_row_r;
+  logic [    SUM_W-1:0] s5_sum_r        [LLR_LANES];
+  logic [LLR_LANES-1:0] s5_ml_bit_r;
+  logic [LLR_LANES-1:0] s5_no_counter_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s5_valid_r <= 1'b0;
+    end else begin
+      s5_valid_r <= s4_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    s5_tag_r        <= s4_tag_r;
+    s5_killed_r     <= s4_killed_r;
+    s5_last_r       <= s4_last_r;
+    s5_beat_r       <= s4_beat_r;
+    s5_hard_r       <= s4_hard_r;
+    s5_shift_r      <= s4_shift_r;
+    s5_clip_r       <= s4_clip_r;
+    s5_hard_row_r   <= s4_hard_row_r;
+    s5_ml_bit_r     <= s4_ml_bit_r;
+    s5_no_counter_r <= s4_no_counter_r;
+    for (int j = 0; j < LLR_LANES; j++) begin
+      s5_sum_r[j] <= SUM_W'(s4_prod_r[j]) + half;
+    end
+  end
+
+  // S6 LLR BYTES
+  logic [ROW_W-1:0] llr_row;
+
+  always_comb begin
+    for (int j = 0; j < LLR_LANES; j++) begin
+      logic [ SUM_W-1:0] scaled;
+      logic [CLIP_W-1:0] magnitude;
+      scaled = s5_shift_r >= T_W'(SUM_W) ? '0 : s5_sum_r[j] >> s5_shift_r;
+      if (s5_no_counter_r[j] || scaled >= SUM_W'(s5_clip_r)) begin
+        magnitude = s5_clip_r;
+      end else begin
+        magnitude = CLIP_W'(scaled);
+      end
+      llr_row[8*j+:8] = s5_ml_bit_r[j] ? -{1'b0, magnitude} : {1'b0, magnitude};
+    end
+  end
+
+  logic [ROW_W-1:0] row_data_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_wr_valid   <= 1'b0;
+      o_done_valid <= 1'b0;
+    end else begin
+      o_wr_valid   <= s5_valid_r && !s5_killed_r;
+      o_done_valid <= s5_valid_r && (s5_last_r || s5_killed_r);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_wr_addr     <= row_address(s5_tag_r, s5_hard_r ? BEAT_W'(0) : s5_beat_r);
+    row_data_r    <= s5_hard_r ? s5_hard_row_r : llr_row;
+    o_done_tag    <= s5_tag_r;
+    o_done_killed <= s5_killed_r;
+  end
+
+  assign o_wr_data = row_data_r;
+
+  // The level map is used a stage earlier, from the RAM output.
+  logic unused_late;
+  assign unused_late = ^{s3_res_r.job, s3_res_r.first, s3_res_r.xml, s3_meta_r.level_code,
+                         s3_meta_r.level_offset};
+
+  // ASSERTIONS
+  a_grant_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(grant_r));
+
+  a_beat_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s1_valid_r |-> s1_res_r.beat < BEAT_W'(MAX_BEATS));
+
+  a_killed_single_beat :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s1_valid_r && s1_res_r.killed |-> s1_res_r.last);
+
+`ifndef SYNTHESIS
+  // A waiting engine sees fewer than ENGINES beats of others taken.
+  logic [ENGINES-1:0][ENG_INDEX_W:0] passed_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      passed_r <= '0;
+    end else begin
+      for (int e = 0; e < ENGINES; e++) begin
+        if (!i_res_valid[e] || accepted[e]) begin
+          passed_r[e] <= '0;
+        end else if (accept) begin
+          passed_r[e] <= passed_r[e] + 1'b1;
+        end
+      end
+    end
+  end
+`endif
+
+  for (genvar e = 0; e < ENGINES; e++) begin : g_engine_checks
+    a_wait_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        passed_r[e] < (ENG_INDEX_W + 1)'(ENGINES));
+
+    a_beat_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_res_valid[e] && !o_res_ready[e] |=> i_res_valid[e] && $stable(
+        i_res[e]
+    ));
+  end
+
+endmodule
