@@ -27,6 +27,8 @@ module            contents
 ================  ============================================================
 ``jsd_eng``       vector slots, context states, issue rotation, S1 to S4,
                   stack of partial sums, exact slice
+``jsd_eng_calc``  S2 and S3 arithmetic: residuals, interference products,
+                  costs, child partial sums and u
 ``jsd_pen``       per context and level: diagonal, alive mask, cursor, slice
                   and direction, pairs-left flag; next pair; staircase step
 ``jsd_llr``       per context: x_ML, λ_ML, tie key, λ̄ of every bit; level
@@ -42,18 +44,22 @@ stage  work
 =====  =====================================================================
 S1     Deepest level with pairs left (lowest set flag). Next pair from
        ``jsd_pen`` with its zig-zag levels, or on a level's first visit the
-       exact slice (below). Stack read of the level's partial sums. Ancestor
-       path, pair and codes to ``jsd_llr``. Budget and kill checks.
+       exact slice (below). Stack read of the level's partial sums. The R
+       column and code of the level are registered for S2. ``jsd_llr``: bits
+       where the path differs from x_ML. Budget and kill checks.
 S2     x = 2p - (L-1). Residuals b - c x by shift and add. Interference
        products R[l][k] x for the rows below. ``jsd_llr``: bits where the
-       ancestors, the pair and the leaf differ from x_ML, and the maximum
-       λ̄ of each level over those bits and over all its bits.
+       pair differs from x_ML, and the maximum λ̄ of each level over the
+       differing bits and over all its bits.
 S3     Costs q = min(32767, (|e| + 8) >> 4), d = q² >> 8. Child partial sums
        P - R x, and u = b_child + c_child (L_child - 1) for the child slice.
        ``jsd_llr``: level radius and candidate radius.
 S4     Tc = sat(T + d_I + d_Q), the two compares, removal or skip, descent
        (stack write, parent metric, path, level entry, slice estimate) or
-       leaf update, and the enumerator step of the visited level.
+       leaf (x_ML, λ_ML and the per-bit compares), and the enumerator step of
+       the visited level.
+S5     λ̄ of every bit after a leaf, with clipping. This stage overlaps S1 of
+       the next turn of the same context, which reads no metric.
 =====  =====================================================================
 
 The stack holds, per context and level below ``nt``, the partial sums of
@@ -91,8 +97,11 @@ radius is the maximum over the levels up to k and the differing bits of the
 ancestors, and the candidate radius adds λ_ML and the bits where the pair
 differs from x_ML at level k. In hard mode both radii are λ_ML.
 
-A leaf updates every λ̄ at once in S4. The tie key is the symbol indices
-in original stream order, 12 bits per stream, stream 0 most significant.
+A leaf decides in S4 whether it replaces x_ML, updates x_ML and λ_ML there,
+and compares every λ̄ with Tc. The clip level min(MAX, λ_ML + C) is formed
+from Tc + C and the old λ_ML + C in parallel. S5 then writes every λ̄ at
+once. The tie key is the symbol indices in original stream order, 12 bits per
+stream, stream 0 most significant.
 
 Contexts
 --------
@@ -109,12 +118,13 @@ DONE       search over, waiting for the result buffer
 
 A search ends at the turn where no level has pairs left, the budget is spent,
 or the vector's job is killed. The result is then copied into the result
-buffer in one cycle, and the context requests its next vector at once. A
+buffer in one cycle, one cycle after the end is found so that the last S5
+has landed, and the context requests its next vector at once. A
 killed vector leaves one beat with ``killed`` set and no data. The buffer
 holds one result. It drains ceil(B/16) beats for soft output and one for
-hard output, with the lanes in level-major order. If it is still busy when
-another context ends, that context waits in DONE and retries at its next
-turn.
+hard output, with the lanes in level-major order, through an output register.
+If it is still busy when another context ends, that context waits in DONE
+and retries at its next turn.
 
 ``o_perf_busy`` is high when the issue slot belongs to a context in ROOT or
 SEARCH, and ``o_perf_visit`` when S1 issues a visit.
@@ -130,8 +140,10 @@ at most 136 cycles of search.
 
 ``make test TESTS=eng_bringup_rate`` measures issue slots of busy contexts per
 visit over 200 vectors of every size, and prints cycles per visit per
-context. It reads 4.06 at full load and result-bus rate (seed 8), where the
-extra 0.06 is the root turn of each vector.
+context. It reads 4.07 at full load and result-bus rate (seed 8), where the
+extra 0.07 is the root turn and the end turn of each vector. The bring-up
+tests without kills or reset also check that the busy turns are exactly the
+visits plus two per vector.
 
 Verification
 ------------
@@ -147,8 +159,11 @@ of the engine must equal the model's.
 Known weaknesses
 ----------------
 
-* S4 holds more than two 24-bit adds on the leaf path (Tc, the compare with
-  λ_ML, λ_ML + C and the clip compare in series). It has not been timed.
-* The slice correction in S1 (a 18 x 6 product, an add and a compare) sits in
-  front of the pair mux on a level's first visit. It has not been timed.
-* The radius maxima read 96 λ̄ values of the S2 context through a 4-to-1 mux.
+* The engine has not been through the project's synthesis and layout
+  targets yet. The stage contents above follow the two-add rule except where
+  noted here.
+* S2 of ``jsd_llr`` holds a 4-to-1 context mux of the 96 λ̄ values and a
+  12-input maximum per level, which is the deepest logic of the engine.
+* The slice correction in S1 (an 18 x 6 product, an add and a compare) sits
+  in front of the pair mux on a level's first visit.
+* The engine keeps R, λ̄ and the result in flops, so it is large.

@@ -748,7 +748,7 @@ Q^H slots              1       0.1 matrix written, 0.1 read    0.2
 y buffer               1R1W    0.4 written, 0.4 read           0.4 / 0.4
 engine R (each)        1R1W    one row per visit, loads        1.0 / 0.03
 engine stack (each)    1R1W    one read and one push per visit 1.0 / 1.0
-reorder buffer         1       0.4 written, 0.4 read           0.8
+reorder buffer         1R1W    0.4 written, 0.4 read           0.4 / 0.4
 =====================  ======  ==============================  ===========
 
 An engine reads at most one R row and one stack entry per cycle, because it

@@ -72,7 +72,11 @@ Job flow
 * Engines send results over the result bus. ``jsd_rob`` releases entries
   in order, one per cycle at most. A live vector's record goes to the mover
   as ``jsd_chunk_t`` chunks of up to 16 bytes. A killed entry is released
-  with no chunk. An eoj entry sends one chunk with ``eoj`` set.
+  with no chunk. An eoj entry sends one chunk with ``eoj`` set, no bytes
+  and no ``vec_last``. A record whose job is killed before its first chunk
+  is dropped whole, and a record once started is sent whole. The release
+  pulse to ``jsd_disp`` and the trace comes one cycle after a record's last
+  chunk is taken, or after a killed entry leaves, and not for eoj entries.
 * The mover retires the job to ``jsd_csr`` after the eoj chunk, once every
   write it issued for the job has its response (mm) or its packet is closed
   (stream).
@@ -116,7 +120,9 @@ to bit 0. A lane holds the counter-hypothesis metric minus the ML metric
 and a flag for a counter-hypothesis metric of MAX. The difference is
 don't-care when the flag is set. ``jsd_rob`` arbitrates
 the engines round robin per beat, so beats of different results can
-interleave.
+interleave. An engine sends the beats of one result in order, ``last`` on
+the final one, before it starts the next. The grant is registered and can
+be high while the engine's valid is low.
 
 Output chunks
 -------------

@@ -156,6 +156,20 @@ test                           checks
                                the output path sets the pace
 ``top_workload_4x4_16``        4x4 16-QAM, unbounded and budget 32
 ``top_workload_3x3_64``        3x3 64-QAM, unbounded, hard and LLR
+``top_csr_basic``              unmapped addresses, read-only and partial-strobe
+                               writes, ``PERF_CTRL.CLEAR``, ``CTRL.ENABLE``
+                               holding a rung job, ``JOB_STAT`` cleared at the
+                               doorbell, illegal and unchanged ``PROD_IDX``
+                               writes, ring window strobes, ``IRQ_ENABLE`` 0
+``top_ring_wrap``              90 jobs of 1x1 4-QAM in three doorbells, so
+                               the ring indices wrap
+``top_ring_wrap_2x2``          the same with 2x2 jobs
+``top_abort_full``             abort with 48 long searches in flight
+``top_reset_full``             reset with 48 long searches in flight
+``top_err_many``               bus errors on twelve jobs of eight matrices
+                               each, then two good jobs
+``top_sweep_nt``               Nt 1 to 8, every QAM order, mixed per-stream
+                               orders, budgets up to 1024
 ``top_util_4x4_16``            engine utilization of at least 90% at 4x4
                                16-QAM LLR, budget 32, 12 dB, reuse 4, counted
                                by the performance counters from dispatch 64 to
