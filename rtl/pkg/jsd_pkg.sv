@@ -366,7 +366,7 @@ package jsd_pkg;
     logic                             killed;  // with eoj, the job was killed
     logic                             bad;
     logic                             vec_last;  // last chunk of a vector record
-    logic [4:0]                       nbytes;  // 1 to 16
+    logic [4:0]                       nbytes;  // 1 to 16, 0 on an end marker
     logic [CHUNK_BYTES-1:0][7:0]      data;  // byte 0 first
   } jsd_chunk_t;
 
