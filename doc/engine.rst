@@ -51,7 +51,7 @@ S2     x = 2p - (L-1). Residuals b - c x by shift and add. Interference
        products R[l][k] x for the rows below. ``jsd_llr``: bits where the
        pair differs from x_ML, and the maximum λ̄ of each level over the
        differing bits and over all its bits.
-S3     Costs q = min(32767, (|e| + 8) >> 4), d = q² >> 8. Child partial sums
+S3     Costs of both residuals (one 15 x 15 square each). Child partial sums
        P - R x, and u = b_child + c_child (L_child - 1) for the child slice.
        ``jsd_llr``: level radius and candidate radius.
 S4     Tc = sat(T + d_I + d_Q), the two compares, removal or skip, descent
@@ -78,9 +78,9 @@ Slice
 
 The slice of a level is computed when it is entered. In S4 of the parent visit
 the estimate p = round(u mant / 2^(shift+1)) is taken from the normalized
-reciprocal and clamped to the grid. u = a + c (L-1) is non-negative over the
-grid, so the slice is the number of decision bounds c (2p+1) below u. The
-estimate is within one level of the slice for every reciprocal that meets the
+reciprocal and clamped to the grid. With u = a + c (L-1) the residual at
+level p is u - 2 c p, so the slice is the number of decision bounds c (2p+1)
+that u exceeds, clamped to the grid. The estimate is within one level of the slice for every reciprocal that meets the
 slot contract. On the level's first visit, S1 compares u with the two bounds
 c (2p-1) and c (2p+1) around the estimate, which settles p0 exactly, and the
 direction is u >= 2 c p0. A zero diagonal gives p0 = 0 and the direction of
@@ -91,7 +91,7 @@ Radii and leaf update
 ~~~~~~~~~~~~~~~~~~~~~
 
 The radii are computed again for every visit from the state of the context,
-which only changes in S4 of its own previous visit. λ̄ is kept per level and
+which only changes in S4 and S5 of its own previous visit. λ̄ is kept per level and
 bit (8 x 12 x 24 bits in flops, bits past a level's b masked). The level
 radius is the maximum over the levels up to k and the differing bits of the
 ancestors, and the candidate radius adds λ_ML and the bits where the pair
@@ -109,7 +109,7 @@ Contexts
 =========  ==================================================================
 state      meaning
 =========  ==================================================================
-FREE       no vector, ``o_ctx_req`` high
+FREE       no vector, ``o_ctx_req`` high (low in reset and the cycle after)
 LOAD       first load beat taken, waiting for the last
 ROOT       loaded; its first turn enters level ``nt`` with parent metric 0
 SEARCH     one visit per turn
@@ -117,9 +117,9 @@ DONE       search over, waiting for the result buffer
 =========  ==================================================================
 
 A search ends at the turn where no level has pairs left, the budget is spent,
-or the vector's job is killed. The result is then copied into the result
-buffer in one cycle, one cycle after the end is found so that the last S5
-has landed, and the context requests its next vector at once. A
+or the vector's job is killed. The context then frees and requests its next
+vector. The result is copied into the result buffer in one cycle, in the
+cycle after the end is found, when the last S5 has landed. A
 killed vector leaves one beat with ``killed`` set and no data. The buffer
 holds one result. It drains ceil(B/16) beats for soft output and one for
 hard output, with the lanes in level-major order, through an output register.

@@ -1,0 +1,185 @@
+// Result buffer of one engine, drained as result-bus beats.
+module jsd_eng_res
+  import jsd_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // CAPTURE
+    output logic                                                  o_free,
+    input  logic                                                  i_cap_valid,
+    input  logic                                                  i_cap_killed,
+    input  logic                                                  i_cap_hard,
+    input  logic [   ROB_W-1:0]                                   i_cap_tag,
+    input  logic [   JOB_W-1:0]                                   i_cap_job,
+    input  logic [    NT_W-1:0]                                   i_cap_nt,
+    input  logic [  NT_MAX-1:0][         QAM_W-1:0]               i_cap_code,    // per level
+    input  logic [METRIC_W-1:0]                                   i_cap_metric,
+    input  logic [  NT_MAX-1:0][               1:0][   PAM_W-1:0] i_cap_xml,
+    input  logic [  NT_MAX-1:0][LEVEL_BITS_MAX-1:0][METRIC_W-1:0] i_cap_lbar,
+
+    // RESULT BUS
+    output logic     o_res_valid,
+    input  logic     i_res_ready,
+    output jsd_res_t o_res
+);
+
+  localparam int unsigned POS_W = $clog2(BITS_MAX) + 1;
+  localparam int unsigned BEAT_W = 3;
+
+  logic full_r;
+  logic killed_r;
+  logic hard_r;
+  logic [ROB_W-1:0] tag_r;
+  logic [JOB_W-1:0] job_r;
+  logic [NT_W-1:0] nt_r;
+  logic [NT_MAX-1:0][QAM_W-1:0] code_r;
+  logic [METRIC_W-1:0] metric_r;
+  logic [NT_MAX-1:0][1:0][PAM_W-1:0] xml_r;
+  logic [NT_MAX-1:0][LEVEL_BITS_MAX-1:0][METRIC_W-1:0] lbar_r;
+  logic [BEAT_W-1:0] beat_r;
+
+  // BIT LIST LAYOUT
+  logic [NT_MAX-1:0][POS_W-1:0] offset;  // first list position of each level
+  logic [POS_W-1:0] total_bits;
+  logic [BEAT_W-1:0] last_beat;
+
+  always_comb begin
+    total_bits = '0;
+    for (int unsigned k = 0; k < NT_MAX; k++) begin
+      offset[k] = total_bits;
+      if (NT_W'(k) < nt_r) begin
+        total_bits = total_bits + POS_W'({code_r[k], 1'b0});
+      end
+    end
+    last_beat = (killed_r || hard_r) ? '0 : BEAT_W'((total_bits - 1'b1) >> 4);
+  end
+
+  // LANES OF THE CURRENT BEAT
+  jsd_lane_t [LLR_LANES-1:0] lanes;
+
+  always_comb begin
+    logic [   POS_W-1:0]               pos;
+    logic [   POS_W-1:0]               rel;
+    logic [METRIC_W-1:0]               value;
+    logic [         3:0]               bit_index;
+    logic [        15:0][METRIC_W-1:0] padded;  // a power-of-two index range
+    lanes = '0;
+    for (int unsigned j = 0; j < LLR_LANES; j++) begin
+      pos   = POS_W'({beat_r, 4'(j)});
+      value = '0;
+      for (int unsigned k = 0; k < NT_MAX; k++) begin
+        rel       = pos - offset[k];
+        bit_index = 4'(POS_W'({code_r[k], 1'b0}) - 1'b1 - rel);
+        padded    = {{(16 - LEVEL_BITS_MAX) * METRIC_W{1'b0}}, lbar_r[k]};
+        if (NT_W'(k) < nt_r && pos >= offset[k] && rel < POS_W'({code_r[k], 1'b0})) begin
+          value = padded[bit_index];
+        end
+      end
+      if (!killed_r && !hard_r && pos < total_bits) begin
+        lanes[j].no_counter = (value == METRIC_MAX);
+        lanes[j].delta      = value - metric_r;
+      end
+    end
+  end
+
+  jsd_res_t beat;
+
+  always_comb begin
+    beat        = '0;
+    beat.tag    = tag_r;
+    beat.job    = job_r;
+    beat.killed = killed_r;
+    beat.first  = (beat_r == '0);
+    beat.last   = (beat_r == last_beat);
+    beat.beat   = beat_r;
+    if (!killed_r) begin
+      beat.metric = metric_r;
+      beat.xml    = xml_r;
+    end
+    beat.lanes = lanes;
+  end
+
+  // OUTPUT REGISTER
+  logic     out_valid_r;
+  jsd_res_t out_r;
+  logic     out_load;
+
+  assign out_load    = full_r && (!out_valid_r || i_res_ready);
+  assign o_res_valid = out_valid_r && i_rst_n;  // low from the first cycle of reset
+  assign o_res       = out_r;
+  assign o_free      = !full_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_valid_r <= 1'b0;
+    end else if (out_load) begin
+      out_valid_r <= 1'b1;
+    end else if (i_res_ready) begin
+      out_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (out_load) begin
+      out_r <= beat;
+    end
+  end
+
+  // CONTROL
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      full_r <= 1'b0;
+      beat_r <= '0;
+    end else if (i_cap_valid) begin
+      full_r <= 1'b1;
+      beat_r <= '0;
+    end else if (out_load) begin
+      if (beat_r == last_beat) begin
+        full_r <= 1'b0;
+        beat_r <= '0;
+      end else begin
+        beat_r <= beat_r + 1'b1;
+      end
+    end
+  end
+
+  // CONTENTS
+  always_ff @(posedge i_clk) begin
+    if (i_cap_valid) begin
+      killed_r <= i_cap_killed;
+      hard_r   <= i_cap_hard;
+      tag_r    <= i_cap_tag;
+      job_r    <= i_cap_job;
+      nt_r     <= i_cap_nt;
+      code_r   <= i_cap_code;
+      metric_r <= i_cap_metric;
+      xml_r    <= i_cap_xml;
+      lbar_r   <= i_cap_lbar;
+    end
+  end
+
+  // ASSERTIONS
+  a_capture_when_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cap_valid |-> !full_r);
+
+  a_beat_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_res_valid && !i_res_ready) |=> (o_res_valid && $stable(
+      o_res
+  )));
+
+  a_beats_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) full_r |-> beat_r <= last_beat);
+
+  a_short_result :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (out_load && (killed_r || hard_r)) |-> beat.first && beat.last);
+
+  a_beat_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_res_valid && i_res_ready && !o_res.last) |=> o_res_valid && o_res.beat == $past(
+      o_res.beat
+  ) + 1'b1);
+
+endmodule

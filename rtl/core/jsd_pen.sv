@@ -1,0 +1,259 @@
+// Pair enumerator: rank-sum order with the staircase of removed pairs, per context and level.
+module jsd_pen
+  import jsd_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // CONTEXT START
+    input logic             i_clear_valid,
+    input logic [CTX_W-1:0] i_clear_ctx,
+
+    // LEVEL ENTRY
+    input logic               i_enter_valid,
+    input logic [  CTX_W-1:0] i_enter_ctx,
+    input logic [LEVEL_W-1:0] i_enter_level,
+    input logic [  QAM_W-1:0] i_enter_code,
+
+    // NEXT PAIR
+    input  logic [  CTX_W-1:0] i_sel_ctx,
+    input  logic [LEVEL_W-1:0] i_sel_level,
+    output logic [  PAM_W-1:0] o_sel_rank_i,
+    output logic [  PAM_W-1:0] o_sel_rank_q,
+    output logic [  PAM_W-1:0] o_sel_pam_i,
+    output logic [  PAM_W-1:0] o_sel_pam_q,
+    output logic               o_sel_found,
+
+    // VISIT OUTCOME
+    input logic                          i_upd_valid,
+    input logic [  CTX_W-1:0]            i_upd_ctx,
+    input logic [LEVEL_W-1:0]            i_upd_level,
+    input logic [  PAM_W-1:0]            i_upd_rank_i,
+    input logic [  PAM_W-1:0]            i_upd_rank_q,
+    input logic                          i_upd_remove,
+    input logic                          i_upd_slice,   // first visit of the level
+    input logic [        1:0][PAM_W-1:0] i_upd_p0,      // [1] in-phase
+    input logic [        1:0]            i_upd_up,
+
+    // LEVELS WITH PAIRS LEFT
+    output logic [NUM_CTX-1:0][NT_MAX-1:0] o_left
+);
+
+  localparam int unsigned DIAG_W = PAM_W + 1;
+  localparam int unsigned ENTRIES = NUM_CTX * NT_MAX;
+
+  typedef struct packed {
+    logic [DIAG_W-1:0]     diag;
+    logic [PAM_MAX-1:0]    alive;   // by in-phase rank
+    logic [PAM_W-1:0]      cursor;  // lowest quadrature rank still to visit
+    logic [QAM_W-1:0]      code;
+    logic [1:0][PAM_W-1:0] p0;
+    logic [1:0]            up;
+  } level_t;
+
+  level_t [ENTRIES-1:0] level_r;
+  level_t [ENTRIES-1:0] level_nxt;
+  logic   [ENTRIES-1:0] left_r;
+  logic   [ENTRIES-1:0] left_nxt;
+
+  // GRID HELPERS
+
+  // Positions i of diagonal s with both ranks on the grid of L levels.
+  function automatic logic [PAM_MAX-1:0] grid_mask(logic [DIAG_W-1:0] s, logic [QAM_W-1:0] code);
+    logic        [PAM_MAX-1:0] mask;
+    int unsigned               levels;
+    levels = 1 << code;
+    for (int unsigned i = 0; i < PAM_MAX; i++) begin
+      mask[i] = (i < levels) && (i <= int'(s)) && (int'(s) - i < levels);
+    end
+    return mask;
+  endfunction
+
+  // Zig-zag level of a rank, closed form.
+  function automatic logic [PAM_W-1:0] rank_to_pam(logic [PAM_W-1:0] rank, logic [PAM_W-1:0] p0,
+                                                   logic up, logic [QAM_W-1:0] code);
+    logic [  PAM_W:0] top;
+    logic [  PAM_W:0] ahead;  // levels on the side of the direction
+    logic [  PAM_W:0] behind;
+    logic [  PAM_W:0] both;
+    logic [PAM_W-1:0] half;
+    logic [PAM_W-1:0] beyond;
+    top    = (PAM_W + 1)'((1 << code) - 1);
+    ahead  = up ? top - (PAM_W + 1)'(p0) : (PAM_W + 1)'(p0);
+    behind = up ? (PAM_W + 1)'(p0) : top - (PAM_W + 1)'(p0);
+    both   = ahead < behind ? ahead : behind;
+    half   = PAM_W'(((PAM_W + 1)'(rank) + 1'b1) >> 1);
+    beyond = rank - both[PAM_W-1:0];
+
+    // The level stays in range, so the sums wrap safely at PAM_W bits.
+    if (rank == '0) begin
+      return p0;
+    end else if ((PAM_W + 1)'(rank) <= (both << 1)) begin
+      return rank[0] == up ? p0 + half : p0 - half;
+    end else if ((ahead > behind) == up) begin
+      return p0 + beyond;
+    end
+    return p0 - beyond;
+  endfunction
+
+  // Highest set bit by halving, six mux levels deep.
+  function automatic logic [PAM_W-1:0] highest_set(logic [PAM_MAX-1:0] bits);
+    logic [PAM_W-1:0] index;
+    logic [     31:0] v32;
+    logic [     15:0] v16;
+    logic [      7:0] v8;
+    // The lowest bit never decides the index, since it is 0 by default.
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [      3:0] v4;
+    /* verilator lint_on UNUSEDSIGNAL */
+    index[5] = |bits[63:32];
+    v32      = index[5] ? bits[63:32] : bits[31:0];
+    index[4] = |v32[31:16];
+    v16      = index[4] ? v32[31:16] : v32[15:0];
+    index[3] = |v16[15:8];
+    v8       = index[3] ? v16[15:8] : v16[7:0];
+    index[2] = |v8[7:4];
+    v4       = index[2] ? v8[7:4] : v8[3:0];
+    index[1] = |v4[3:2];
+    index[0] = index[1] ? v4[3] : v4[1];
+    return index;
+  endfunction
+
+  // SELECTION
+  level_t               sel;
+  logic   [PAM_MAX-1:0] sel_open;
+  logic   [  PAM_W-1:0] sel_rank_i;
+  logic   [ DIAG_W-1:0] sel_limit;
+
+  always_comb begin
+    sel       = level_r[{i_sel_ctx, i_sel_level}];
+    sel_limit = sel.diag - DIAG_W'(sel.cursor);
+    for (int unsigned i = 0; i < PAM_MAX; i++) begin
+      sel_open[i] = sel.alive[i] && (DIAG_W'(i) <= sel_limit) && (sel.diag >= DIAG_W'(sel.cursor));
+    end
+    sel_rank_i = highest_set(sel_open);
+  end
+
+  assign o_sel_found  = sel_open != '0;
+  assign o_sel_rank_i = sel_rank_i;
+  assign o_sel_rank_q = PAM_W'(sel.diag - DIAG_W'(sel_rank_i));
+  assign o_sel_pam_i  = rank_to_pam(sel_rank_i, sel.p0[1], sel.up[1], sel.code);
+  assign o_sel_pam_q  = rank_to_pam(o_sel_rank_q, sel.p0[0], sel.up[0], sel.code);
+
+  // OUTCOME
+  logic [ DIAG_W-1:0] upd_diag;
+  logic [  QAM_W-1:0] upd_code;
+  logic [PAM_MAX-1:0] upd_alive;
+  logic [PAM_MAX-1:0] upd_rest;
+  logic [PAM_MAX-1:0] upd_closed;  // alive or off the grid of the diagonal
+  logic [PAM_MAX-1:0] upd_next;
+  logic [ DIAG_W-1:0] upd_next_diag;
+  logic               upd_last_diag;
+  logic [ENTRIES-1:0] upd_hit;
+
+  always_comb begin
+    upd_diag  = level_r[{i_upd_ctx, i_upd_level}].diag;
+    upd_code  = level_r[{i_upd_ctx, i_upd_level}].code;
+    upd_alive = level_r[{i_upd_ctx, i_upd_level}].alive;
+    if (i_upd_remove) begin
+      upd_alive[i_upd_rank_i] = 1'b0;
+    end
+    for (int unsigned i = 0; i < PAM_MAX; i++) begin
+      upd_rest[i] = upd_alive[i] && (PAM_W'(i) < i_upd_rank_i);
+    end
+
+    // Staircase step: a pair of the next diagonal stays only when both of
+    // its lower neighbours stay.
+    upd_closed = upd_alive | ~grid_mask(upd_diag, upd_code);
+    upd_next_diag = upd_diag + 1'b1;
+    upd_next = upd_closed & {upd_closed[PAM_MAX-2:0], 1'b1} & grid_mask(upd_next_diag, upd_code);
+    upd_last_diag = upd_diag >= DIAG_W'(((1 << upd_code) - 1) << 1);
+  end
+
+  // STATE UPDATE
+  always_comb begin
+    level_nxt = level_r;
+    left_nxt  = left_r;
+
+    if (i_upd_valid) begin
+      for (int unsigned e = 0; e < ENTRIES; e++) begin
+        upd_hit[e] = (e == int'({i_upd_ctx, i_upd_level}));
+      end
+    end else begin
+      upd_hit = '0;
+    end
+
+    for (int unsigned e = 0; e < ENTRIES; e++) begin
+      if (upd_hit[e]) begin
+        if (i_upd_slice) begin
+          level_nxt[e].p0 = i_upd_p0;
+          level_nxt[e].up = i_upd_up;
+        end
+        if (upd_rest != '0) begin
+          level_nxt[e].alive  = upd_alive;
+          level_nxt[e].cursor = i_upd_rank_q + 1'b1;
+        end else begin
+          level_nxt[e].alive  = upd_next;
+          level_nxt[e].cursor = '0;
+          level_nxt[e].diag   = upd_next_diag;
+          left_nxt[e]         = !upd_last_diag && (upd_next != '0);
+        end
+      end
+    end
+
+    // Entry wins over an outcome only at another level of the same
+    // context, so both can land in one cycle.
+    if (i_enter_valid) begin
+      level_nxt[{i_enter_ctx, i_enter_level}].diag   = '0;
+      level_nxt[{i_enter_ctx, i_enter_level}].alive  = PAM_MAX'(1);
+      level_nxt[{i_enter_ctx, i_enter_level}].cursor = '0;
+      level_nxt[{i_enter_ctx, i_enter_level}].code   = i_enter_code;
+      left_nxt[{i_enter_ctx, i_enter_level}]         = 1'b1;
+    end
+
+    if (i_clear_valid) begin
+      left_nxt[i_clear_ctx*NT_MAX+:NT_MAX] = '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      left_r <= '0;
+    end else begin
+      left_r <= left_nxt;
+    end
+  end
+
+  // Level contents are meaningful only while the left flag is set, so
+  // they carry no reset.
+  always_ff @(posedge i_clk) begin
+    level_r <= level_nxt;
+  end
+
+  always_comb begin
+    for (int unsigned c = 0; c < NUM_CTX; c++) begin
+      o_left[c] = left_r[c*NT_MAX+:NT_MAX];
+    end
+  end
+
+  // ASSERTIONS
+  a_sel_has_pair :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_upd_valid |-> left_r[{
+    i_upd_ctx, i_upd_level
+  }]);
+
+  a_enter_other_level :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_upd_valid && i_enter_valid && i_upd_ctx == i_enter_ctx) |-> i_upd_level != i_enter_level);
+
+  a_visited_alive :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_upd_valid |-> level_r[{
+    i_upd_ctx, i_upd_level
+  }].alive[i_upd_rank_i]);
+
+  a_visited_on_diag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_upd_valid |-> DIAG_W'(i_upd_rank_i) + DIAG_W'(i_upd_rank_q)
+                      == level_r[{i_upd_ctx, i_upd_level}].diag);
+
+endmodule
