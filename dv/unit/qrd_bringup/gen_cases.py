@@ -1,0 +1,121 @@
+#!/usr/bin/env python3
+"""Stimulus and expected QR results for the jsd_qrd bring-up testbench.
+
+Expected values come from the sorted_qr of the transaction-level model.
+Each record is one line of decimal integers:
+
+  M job slot nt nr E  h[0..nr*nt-1] (hex)  perm[nt] singular[nt]
+    R re/im for i <= j < nt (row major)  QH re/im for i < nt, a < nr
+  X job slot          (an end-of-job marker)
+"""
+import argparse
+import pathlib
+import random
+import sys
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "model"))
+from jsd_qr import QrBoundError, sorted_qr  # noqa: E402
+
+
+def word(re, im):
+    return ((im & 0xFFFF) << 16) | (re & 0xFFFF)
+
+
+def random_matrix(rng, nt, nr, kind):
+    def sample():
+        if kind == "full":
+            return rng.randint(-32768, 32767)
+        if kind == "edge":
+            return rng.choice([-32768, 32767, -32767, 0, 1, -1])
+        if kind == "small":
+            return rng.randint(-3, 3)
+        if kind == "mid":
+            return rng.randint(-600, 600)
+        return rng.randint(-32768, 32767) >> rng.randint(0, 15)
+
+    H = [[(sample(), sample()) for _ in range(nt)] for _ in range(nr)]
+    if kind == "max":
+        # aligned full-scale columns give the largest values in the working array
+        value = rng.choice([(-32768, -32768), (32767, 32767), (-32768, 32767)])
+        H = [[value] * nt for _ in range(nr)]
+    elif kind == "zero":
+        H = [[(0, 0)] * nt for _ in range(nr)]
+    elif kind == "zero_col":
+        col = rng.randrange(nt)
+        for i in range(nr):
+            H[i][col] = (0, 0)
+    elif kind == "near_zero_col":
+        col = rng.randrange(nt)
+        for i in range(nr):
+            H[i][col] = (rng.randint(-1, 1), rng.randint(-1, 1))
+    elif kind == "tie":
+        if nt > 1:
+            a, b = rng.sample(range(nt), 2)
+            for i in range(nr):
+                H[i][b] = H[i][a]
+    return H
+
+
+def record(H, job, slot):
+    nr, nt = len(H), len(H[0])
+    result = sorted_qr(H)
+    words = [f"{word(*H[i][j]):08x}" for j in range(nt) for i in range(nr)]
+    fields = ["M", job, slot, nt, nr, result.exponent, *words]
+    fields += result.perm
+    fields += [int(s) for s in result.singular]
+    for i in range(nt):
+        for j in range(i, nt):
+            fields += list(result.R[i][j])
+    for i in range(nt):
+        for a in range(nr):
+            fields += list(result.QH[i][a])
+    return " ".join(str(f) for f in fields)
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("output")
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--mode", choices=["mix", "rate4", "rate8"], default="mix")
+    parser.add_argument("--count", type=int, default=400)
+    args = parser.parse_args()
+    rng = random.Random(args.seed)
+
+    lines = []
+    skipped = 0
+    kinds = ["full", "edge", "small", "mid", "scaled", "zero", "zero_col", "near_zero_col", "tie",
+             "max"]
+    job = 0
+    for index in range(args.count):
+        if args.mode == "rate4":
+            nt = nr = 4
+            kind = "full"
+        elif args.mode == "rate8":
+            nt = nr = 8
+            kind = "full"
+        elif index < 36:
+            # every shape once, in order
+            shapes = [(t, r) for r in range(1, 9) for t in range(1, r + 1)]
+            nt, nr = shapes[index]
+            kind = "full"
+        else:
+            nr = rng.randint(1, 8)
+            nt = rng.randint(1, nr)
+            kind = rng.choice(kinds)
+        H = random_matrix(rng, nt, nr, kind)
+        try:
+            lines.append(record(H, job, index % 64))
+        except QrBoundError:
+            skipped += 1
+            continue
+        if args.mode == "mix" and rng.random() < 0.1:
+            lines.append(f"X {job} 0")
+            job = (job + 1) % 64
+    if args.mode == "mix":
+        lines.append(f"X {job} 0")
+    pathlib.Path(args.output).write_text("\n".join(lines) + "\n", encoding="ascii")
+    print(f"{len(lines)} records, {skipped} matrices outside 28 bits skipped")
+
+
+if __name__ == "__main__":
+    main()

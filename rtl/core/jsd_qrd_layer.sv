@@ -1,0 +1,297 @@
+// One CORDIC layer of a column step, the phase rotation or one level of the real rotation tree.
+module jsd_qrd_layer
+  import jsd_pkg::*;
+  import jsd_qrd_pkg::*;
+#(
+    parameter int ROWS = 8,
+    parameter int STRIDE = 0,  // 0 for the phase layer
+    localparam bit PHASE = STRIDE == 0,
+    localparam int LANES = PHASE ? ROWS : (ROWS + STRIDE - 1) / (2 * STRIDE),
+    localparam int PAIRS = PHASE ? 1 : 2,
+    localparam int LATENCY = ITER_STAGES + 2 + (PHASE ? 1 : 0)
+) (
+    input  logic                     i_clk,
+    input  logic                     i_rst_n,
+    input  logic                     i_valid,
+    input  logic                     i_pivot,
+    input  logic          [NT_W-1:0] i_rows,   // active rows, nr - k
+    input  jsd_qrd_cval_t [ROWS-1:0] i_col,
+    output logic                     o_valid,
+    output logic                     o_pivot,
+    output logic          [NT_W-1:0] o_rows,
+    output jsd_qrd_cval_t [ROWS-1:0] o_col
+);
+
+  localparam int PRE_STAGES = PHASE ? 1 : 0;
+  localparam int G1 = PRE_STAGES + ITER_STAGES;  // stage of the gain products
+  localparam int WIDE_W = WORK_W + 1;
+  localparam int PROD_W = WORK_W + 11;
+  localparam int SUM_W = WORK_W + GAIN_W + 2;
+  localparam logic signed [10:0] GAIN_HI = 11'(CORDIC_GAIN >> 9);
+  localparam logic signed [10:0] GAIN_LO = 11'(CORDIC_GAIN & 18'h1FF);
+  localparam logic signed [SUM_W-1:0] GAIN_HALF = SUM_W'(1) <<< (GAIN_W - 1);
+
+  typedef struct packed {
+    logic signed [WORK_W-1:0] a;
+    logic signed [WORK_W-1:0] b;
+  } pair_t;
+
+  typedef pair_t [PAIRS-1:0] lane_t;
+
+  // LANE MAPPING
+  function automatic int lane_row_p(int lane);
+    return PHASE ? lane : lane * 2 * STRIDE;
+  endfunction
+
+  function automatic int lane_row_q(int lane);
+    return PHASE ? lane : lane * 2 * STRIDE + STRIDE;
+  endfunction
+
+  function automatic lane_t lane_get(jsd_qrd_cval_t [ROWS-1:0] col, int lane);
+    lane_t result;
+    if (PHASE) begin
+      result[0].a = col[lane].re;
+      result[0].b = col[lane].im;
+    end else begin
+      result[0].a = col[lane_row_p(lane)].re;
+      result[0].b = col[lane_row_q(lane)].re;
+      result[PAIRS-1].a = col[lane_row_p(lane)].im;
+      result[PAIRS-1].b = col[lane_row_q(lane)].im;
+    end
+    return result;
+  endfunction
+
+  // One iteration, computed one bit wide so that an overflow can be seen.
+  function automatic logic [2*WIDE_W-1:0] iterate(pair_t value, logic up, int shift);
+    logic signed [WIDE_W-1:0] a;
+    logic signed [WIDE_W-1:0] b;
+    logic signed [WIDE_W-1:0] a_shift;
+    logic signed [WIDE_W-1:0] b_shift;
+    a = WIDE_W'(value.a);
+    b = WIDE_W'(value.b);
+    a_shift = a >>> shift;
+    b_shift = b >>> shift;
+    if (up) begin
+      return {a + b_shift, b - a_shift};
+    end
+    return {a - b_shift, b + a_shift};
+  endfunction
+
+  function automatic logic fits(logic [WIDE_W-1:0] value);
+    return value[WIDE_W-1] == value[WIDE_W-2];
+  endfunction
+
+  function automatic logic signed [WORK_W-1:0] gain_sum(logic signed [PROD_W-1:0] hi,
+                                                        logic signed [PROD_W-1:0] lo);
+    logic signed [SUM_W-1:0] sum;
+    sum = (SUM_W'(hi) <<< 9) + SUM_W'(lo) + GAIN_HALF;
+    return WORK_W'(sum >>> GAIN_W);
+  endfunction
+
+  // PIPELINE STATE
+  logic                              valid_r   [LATENCY];
+  logic                              pivot_r   [LATENCY];
+  logic          [         NT_W-1:0] rows_r    [LATENCY];
+  logic          [        LANES-1:0] active_r  [LATENCY];
+  jsd_qrd_cval_t [         ROWS-1:0] col_r     [LATENCY];
+  logic signed   [       PROD_W-1:0] prod_hi_r [   ROWS] [2];  // gain products, [row][re, im]
+  logic signed   [       PROD_W-1:0] prod_lo_r [   ROWS] [2];
+  logic          [        LANES-1:0] active_in;
+  logic          [LATENCY*LANES-1:0] overflow;
+
+  for (genvar l = 0; l < LANES; l++) begin : g_active_in
+    assign active_in[l] = int'(i_rows) > lane_row_q(l);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int s = 0; s < LATENCY; s++) begin
+        valid_r[s] <= 1'b0;
+      end
+    end else begin
+      valid_r[0] <= i_valid;
+      for (int s = 1; s < LATENCY; s++) begin
+        valid_r[s] <= valid_r[s-1];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    pivot_r[0]  <= i_pivot;
+    rows_r[0]   <= i_rows;
+    active_r[0] <= active_in;
+    for (int s = 1; s < LATENCY; s++) begin
+      pivot_r[s]  <= pivot_r[s-1];
+      rows_r[s]   <= rows_r[s-1];
+      active_r[s] <= active_r[s-1];
+    end
+  end
+
+  // STAGES
+  for (genvar s = 0; s < LATENCY; s++) begin : g_stage
+    jsd_qrd_cval_t [ ROWS-1:0] col_in;
+    jsd_qrd_cval_t [ ROWS-1:0] col_nxt;
+    logic                      valid_in;
+    logic                      pivot_in;
+    logic          [LANES-1:0] lane_on;
+
+    if (s == 0) begin : g_first
+      assign col_in   = i_col;
+      assign valid_in = i_valid;
+      assign pivot_in = i_pivot;
+      assign lane_on  = active_in;
+    end else begin : g_next
+      assign col_in   = col_r[s-1];
+      assign valid_in = valid_r[s-1];
+      assign pivot_in = pivot_r[s-1];
+      assign lane_on  = active_r[s-1];
+    end
+
+    if (PHASE && s == 0) begin : g_pre
+      // PRE-ROTATION
+      logic [LANES-1:0] negate_r;
+      logic [LANES-1:0] negate;
+
+      for (genvar l = 0; l < LANES; l++) begin : g_lane
+        assign negate[l] = pivot_in ? col_in[l].re[WORK_W-1] : negate_r[l];
+
+        always_comb begin
+          col_nxt[l] = col_in[l];
+          if (lane_on[l] && negate[l]) begin
+            col_nxt[l].re = -col_in[l].re;
+            col_nxt[l].im = -col_in[l].im;
+          end
+        end
+
+        always_ff @(posedge i_clk) begin
+          if (!i_rst_n) begin
+            negate_r[l] <= 1'b0;
+          end else if (valid_in && pivot_in && lane_on[l]) begin
+            negate_r[l] <= negate[l];
+          end
+        end
+      end
+      assign overflow[s*LANES+:LANES] = '0;
+
+    end else if (s < G1) begin : g_iter
+      // TWO ITERATIONS
+      localparam int SHIFT = (s - PRE_STAGES) * ITERS_PER_STAGE;
+      logic  [LANES-1:0][1:0] dir_r;
+      lane_t [LANES-1:0]      lane_out;
+
+      for (genvar l = 0; l < LANES; l++) begin : g_lane
+        lane_t                  lane_in;
+        lane_t                  lane_mid;
+        logic  [PAIRS-1:0][1:0] ok;
+        logic                   up_first;
+        logic                   up_second;
+
+        assign lane_in = lane_get(col_in, l);
+
+        always_comb begin
+          logic [2*WIDE_W-1:0] wide;
+          up_first = pivot_in ? !lane_in[0].b[WORK_W-1] : dir_r[l][0];
+          for (int p = 0; p < PAIRS; p++) begin
+            wide = iterate(lane_in[p], up_first, SHIFT);
+            ok[p][0] = fits(wide[2*WIDE_W-1-:WIDE_W]) && fits(wide[WIDE_W-1:0]);
+            lane_mid[p].a = wide[WIDE_W+WORK_W-1-:WORK_W];
+            lane_mid[p].b = wide[WORK_W-1:0];
+          end
+          up_second = pivot_in ? !lane_mid[0].b[WORK_W-1] : dir_r[l][1];
+          for (int p = 0; p < PAIRS; p++) begin
+            wide = iterate(lane_mid[p], up_second, SHIFT + 1);
+            ok[p][1] = fits(wide[2*WIDE_W-1-:WIDE_W]) && fits(wide[WIDE_W-1:0]);
+            lane_out[l][p].a = wide[WIDE_W+WORK_W-1-:WORK_W];
+            lane_out[l][p].b = wide[WORK_W-1:0];
+          end
+        end
+
+        always_ff @(posedge i_clk) begin
+          if (!i_rst_n) begin
+            dir_r[l] <= '0;
+          end else if (valid_in && pivot_in && lane_on[l]) begin
+            dir_r[l] <= {up_second, up_first};
+          end
+        end
+
+        assign overflow[s*LANES+l] = valid_in && lane_on[l] && !(&ok);
+      end
+
+      always_comb begin
+        col_nxt = col_in;
+        for (int l = 0; l < LANES; l++) begin
+          if (lane_on[l]) begin
+            col_nxt[lane_row_p(l)].re = lane_out[l][0].a;
+            if (PHASE) begin
+              col_nxt[l].im = lane_out[l][0].b;
+            end else begin
+              col_nxt[lane_row_q(l)].re = lane_out[l][0].b;
+              col_nxt[lane_row_p(l)].im = lane_out[l][PAIRS-1].a;
+              col_nxt[lane_row_q(l)].im = lane_out[l][PAIRS-1].b;
+            end
+          end
+        end
+      end
+
+    end else if (s == G1) begin : g_gain_products
+      // GAIN PRODUCTS
+      logic unused_control;
+      assign unused_control = ^{valid_in, pivot_in, lane_on};
+      assign col_nxt = col_in;
+      assign overflow[s*LANES+:LANES] = '0;
+
+      always_ff @(posedge i_clk) begin
+        for (int r = 0; r < ROWS; r++) begin
+          prod_hi_r[r][0] <= col_in[r].re * GAIN_HI;
+          prod_lo_r[r][0] <= col_in[r].re * GAIN_LO;
+          prod_hi_r[r][1] <= col_in[r].im * GAIN_HI;
+          prod_lo_r[r][1] <= col_in[r].im * GAIN_LO;
+        end
+      end
+
+    end else begin : g_gain_sum
+      // GAIN SUM AND ROUNDING
+      logic unused_valid;
+      assign unused_valid = valid_in;
+
+      always_comb begin
+        col_nxt = col_in;
+        for (int l = 0; l < LANES; l++) begin
+          if (lane_on[l]) begin
+            col_nxt[lane_row_p(l)].re =
+                gain_sum(prod_hi_r[lane_row_p(l)][0], prod_lo_r[lane_row_p(l)][0]);
+            col_nxt[lane_row_p(l)].im =
+                gain_sum(prod_hi_r[lane_row_p(l)][1], prod_lo_r[lane_row_p(l)][1]);
+            col_nxt[lane_row_q(l)].re =
+                gain_sum(prod_hi_r[lane_row_q(l)][0], prod_lo_r[lane_row_q(l)][0]);
+            col_nxt[lane_row_q(l)].im =
+                gain_sum(prod_hi_r[lane_row_q(l)][1], prod_lo_r[lane_row_q(l)][1]);
+            // The vectored y is dropped.
+            if (pivot_in) begin
+              if (PHASE) begin
+                col_nxt[l].im = '0;
+              end else begin
+                col_nxt[lane_row_q(l)] = '0;
+              end
+            end
+          end
+        end
+      end
+      assign overflow[s*LANES+:LANES] = '0;
+    end
+
+    always_ff @(posedge i_clk) begin
+      col_r[s] <= col_nxt;
+    end
+  end
+
+  assign o_valid = valid_r[LATENCY-1];
+  assign o_pivot = pivot_r[LATENCY-1];
+  assign o_rows  = rows_r[LATENCY-1];
+  assign o_col   = col_r[LATENCY-1];
+
+  // ASSERTIONS
+  a_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) overflow == '0);
+
+endmodule

@@ -1,0 +1,374 @@
+// Matrix staging, exponent and first column norms of the sorted QR.
+module jsd_qrd_load
+  import jsd_pkg::*;
+  import jsd_qrd_pkg::*;
+(
+    input  logic                            i_clk,
+    input  logic                            i_rst_n,
+    input  logic                            i_qin_valid,
+    output logic                            o_qin_ready,
+    input  jsd_qin_t                        i_qin,
+    input  logic                            i_tag_avail,
+    input  logic          [      TAG_W-1:0] i_tag,
+    output logic                            o_alloc,         // a first beat or a marker took i_tag
+    output logic                            o_exp_valid,
+    output logic          [      TAG_W-1:0] o_exp_tag,
+    output logic          [      EXP_W-1:0] o_exponent,
+    output logic                            o_col_valid,
+    output logic                            o_col_first,
+    output jsd_qrd_cval_t [     NR_MAX-1:0] o_col_data,
+    output logic          [     NORM_W-1:0] o_col_norm,
+    output logic          [   STREAM_W-1:0] o_col_stream,
+    output logic                            o_hdr_valid,
+    output jsd_qrd_hdr_t                    o_hdr,
+    output logic                            o_reserve,
+    output logic          [      LABEL_W:0] o_reserve_cols,
+    input  logic          [    COUNT_W-1:0] i_free_cols,
+    input  logic          [HDR_COUNT_W-1:0] i_free_hdrs
+);
+
+  localparam int BANKS = 2;
+  localparam int WORDS = 4;  // per beat
+  localparam int MAG_W = SAMPLE_W - 1;
+  localparam int TRUNC_W = WORK_W - NORM_SHIFT;
+  localparam int SQUARE_W = 2 * TRUNC_W;
+  localparam int SUM4_W = SQUARE_W + 2;
+  localparam logic signed [WORK_W-1:0] IDENTITY = WORK_W'(1) <<< IDENT_FRAC;
+
+  typedef struct packed {
+    logic [TAG_W-1:0] tag;
+    logic [NT_W-1:0]  nt;
+    logic [NT_W-1:0]  nr;
+    logic [EXP_W-1:0] exponent;
+  } meta_t;
+
+  // STAGING
+  jsd_sample_t [NT_MAX-1:0][NR_MAX-1:0] stage_r[BANKS];  // [column][row]
+  meta_t meta_r[BANKS];
+  logic [BANKS-1:0] full_r;
+  logic load_bank_r;
+  logic loading_r;
+  logic [LEVEL_W-1:0] load_col_r;
+  logic [LEVEL_W-1:0] load_row_r;
+  logic [MAG_W-1:0] mag_r;  // OR of |v| - 1 over the matrix
+
+  logic beat_fire;
+  logic beat_marker;
+  logic beat_first;
+  logic beat_last;
+
+  assign beat_marker = i_qin.eoj;
+  assign beat_first = !i_qin.eoj && !loading_r;
+  assign beat_last = !i_qin.eoj && i_qin.last;
+
+  // A marker waits for a free bank like a first beat, so that the ready
+  // depends on no field of the beat.
+  assign o_qin_ready = i_rst_n && (loading_r || (i_tag_avail && !full_r[load_bank_r]));
+
+  assign beat_fire = i_qin_valid && o_qin_ready;
+  assign o_alloc = beat_fire && (beat_marker || beat_first);
+
+  // WORD PLACEMENT
+  logic [  WORDS-1:0][LEVEL_W-1:0] word_col;
+  logic [  WORDS-1:0][LEVEL_W-1:0] word_row;
+  logic [  WORDS-1:0]              word_used;
+  logic [LEVEL_W-1:0]              next_col;
+  logic [  LEVEL_W:0]              end_col;
+  logic [LEVEL_W-1:0]              next_row;
+  logic [   NT_W-1:0]              beat_nt;
+  logic [   NT_W-1:0]              beat_nr;
+  logic [  MAG_W-1:0]              beat_mag;
+  logic [  MAG_W-1:0]              mag_nxt;
+
+  assign beat_nt = beat_first ? i_qin.nt : meta_r[load_bank_r].nt;
+  assign beat_nr = beat_first ? i_qin.nr : meta_r[load_bank_r].nr;
+
+  function automatic logic [MAG_W-1:0] mag_minus_one(logic signed [SAMPLE_W-1:0] value);
+    if (value > 0) begin
+      return MAG_W'(value - 1'b1);
+    end
+    if (value < 0) begin
+      return MAG_W'(~value);
+    end
+    return '0;
+  endfunction
+
+  always_comb begin
+    logic        [LEVEL_W:0] col;
+    logic        [LEVEL_W:0] row;
+    jsd_sample_t             sample;
+    col      = beat_first ? '0 : {1'b0, load_col_r};
+    row      = beat_first ? '0 : {1'b0, load_row_r};
+    beat_mag = '0;
+    for (int w = 0; w < WORDS; w++) begin
+      sample       = i_qin.data[w];
+      word_col[w]  = col[LEVEL_W-1:0];
+      word_row[w]  = row[LEVEL_W-1:0];
+      word_used[w] = col < beat_nt;
+      if (word_used[w]) begin
+        beat_mag = beat_mag | mag_minus_one(sample.re) | mag_minus_one(sample.im);
+      end
+      if (row + 1'b1 == beat_nr) begin
+        row = '0;
+        col = col + 1'b1;
+      end else begin
+        row = row + 1'b1;
+      end
+    end
+    end_col  = col;
+    next_col = col[LEVEL_W-1:0];
+    next_row = row[LEVEL_W-1:0];
+  end
+
+  assign mag_nxt = (beat_first ? '0 : mag_r) | beat_mag;
+
+  // E = 15 - bit length of (m - 1), where m is the largest magnitude.
+  logic [EXP_W-1:0] exponent;
+
+  always_comb begin
+    exponent = EXP_W'(15);
+    for (int b = 0; b < MAG_W; b++) begin
+      if (mag_nxt[b]) begin
+        exponent = EXP_W'(15 - (b + 1));
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      loading_r   <= 1'b0;
+      load_bank_r <= 1'b0;
+    end else if (beat_fire && !beat_marker) begin
+      loading_r <= !beat_last;
+      if (beat_last) begin
+        load_bank_r <= !load_bank_r;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (beat_fire && !beat_marker) begin
+      load_col_r <= next_col;
+      load_row_r <= next_row;
+      mag_r      <= mag_nxt;
+      if (beat_first) begin
+        meta_r[load_bank_r].tag <= i_tag;
+        meta_r[load_bank_r].nt  <= i_qin.nt;
+        meta_r[load_bank_r].nr  <= i_qin.nr;
+      end
+      if (beat_last) begin
+        meta_r[load_bank_r].exponent <= exponent;
+      end
+      for (int w = 0; w < WORDS; w++) begin
+        if (word_used[w]) begin
+          stage_r[load_bank_r][word_col[w]][word_row[w]] <= i_qin.data[w];
+        end
+      end
+    end
+  end
+
+  assign o_exp_valid = beat_fire && beat_last;
+  assign o_exp_tag   = beat_first ? i_tag : meta_r[load_bank_r].tag;
+  assign o_exponent  = exponent;
+
+  // EMISSION
+  logic                emit_bank_r;  // next bank to emit
+  logic                emit_src_bank_r;  // bank being emitted
+  logic                emitting_r;
+  logic  [LABEL_W-1:0] emit_col_r;
+  logic  [LABEL_W-1:0] emit_last_r;
+  logic  [  LABEL_W:0] bank_cols;
+  logic                emit_last;
+  logic                emit_start;
+  meta_t               bank_meta;
+  meta_t               emit_meta_r;
+
+  assign bank_meta = meta_r[emit_bank_r];
+  assign bank_cols = (LABEL_W + 1)'(bank_meta.nt) + (LABEL_W + 1)'(bank_meta.nr);
+  assign emit_last = emitting_r && emit_col_r == emit_last_r;
+  assign emit_start = full_r[emit_bank_r] && (!emitting_r || emit_last)
+      && int'(i_free_cols) >= int'(bank_cols) && i_free_hdrs != '0;
+
+  assign o_reserve = emit_start;
+  assign o_reserve_cols = bank_cols;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      full_r      <= '0;
+      emitting_r  <= 1'b0;
+      emit_bank_r <= 1'b0;
+    end else begin
+      if (beat_fire && beat_last) begin
+        full_r[load_bank_r] <= 1'b1;
+      end
+      if (emit_start) begin
+        emitting_r <= 1'b1;
+      end else if (emit_last) begin
+        emitting_r <= 1'b0;
+      end
+      if (emit_last) begin
+        full_r[emit_src_bank_r] <= 1'b0;
+      end
+      if (emit_start) begin
+        emit_bank_r <= !emit_bank_r;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (emit_start) begin
+      emit_src_bank_r <= emit_bank_r;
+      emit_meta_r     <= bank_meta;
+      emit_col_r      <= '0;
+      emit_last_r     <= LABEL_W'(bank_cols - 1'b1);
+    end else if (emitting_r) begin
+      emit_col_r <= emit_col_r + 1'b1;
+    end
+  end
+
+  // WORKING ARRAY COLUMN
+  jsd_qrd_cval_t [NR_MAX-1:0] column;
+  logic                       column_left;
+
+  assign column_left = emit_col_r < emit_meta_r.nt;
+
+  always_comb begin
+    jsd_sample_t sample;
+    sample = '0;
+    for (int i = 0; i < NR_MAX; i++) begin
+      column[i] = '0;
+      if (column_left) begin
+        sample = stage_r[emit_src_bank_r][emit_col_r[LEVEL_W-1:0]][i];
+        if (i < int'(emit_meta_r.nr)) begin
+          column[i].re = WORK_W'(sample.re) <<< (int'(emit_meta_r.exponent) + LEFT_FRAC);
+          column[i].im = WORK_W'(sample.im) <<< (int'(emit_meta_r.exponent) + LEFT_FRAC);
+        end
+      end else if (LABEL_W'(i) == emit_col_r - emit_meta_r.nt) begin
+        column[i].re = IDENTITY;
+      end
+    end
+  end
+
+  // NORM PIPELINE
+  typedef struct packed {
+    logic                       first;
+    logic                       left;
+    logic                       last_left;
+    logic [LABEL_W-1:0]         label;
+    meta_t                      meta;
+    jsd_qrd_cval_t [NR_MAX-1:0] data;
+  } emit_t;
+
+  localparam int NORM_STAGES = 3;
+
+  emit_t                               emit;
+  logic  [NORM_STAGES:0]               pipe_valid_r;
+  emit_t                               pipe_r       [NORM_STAGES+1];
+  logic  [ 2*NR_MAX-1:0][SQUARE_W-1:0] square_r;
+  logic  [          3:0][  SUM4_W-1:0] partial_r;
+  logic  [   NORM_W-1:0]               norm_r;
+
+  always_comb begin
+    emit.first     = emit_col_r == '0;
+    emit.left      = column_left;
+    emit.last_left = emit_col_r == emit_meta_r.nt - 1'b1;
+    emit.label     = emit_col_r;
+    emit.meta      = emit_meta_r;
+    emit.data      = column;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pipe_valid_r <= '0;
+    end else begin
+      pipe_valid_r <= {pipe_valid_r[NORM_STAGES-1:0], emitting_r};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    pipe_r[0] <= emit;
+    for (int s = 1; s <= NORM_STAGES; s++) begin
+      pipe_r[s] <= pipe_r[s-1];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    logic signed [TRUNC_W-1:0] trunc;
+    logic [SUM4_W-1:0] sum;
+    for (int i = 0; i < NR_MAX; i++) begin
+      trunc = TRUNC_W'(pipe_r[0].data[i].re >>> NORM_SHIFT);
+      square_r[2*i] <= SQUARE_W'(trunc) * SQUARE_W'(trunc);
+      trunc = TRUNC_W'(pipe_r[0].data[i].im >>> NORM_SHIFT);
+      square_r[2*i+1] <= SQUARE_W'(trunc) * SQUARE_W'(trunc);
+    end
+    for (int g = 0; g < 4; g++) begin
+      sum = '0;
+      for (int m = 0; m < 4; m++) begin
+        sum = sum + SUM4_W'(square_r[4*g+m]);
+      end
+      partial_r[g] <= sum;
+    end
+    norm_r <= NORM_W'(partial_r[0]) + NORM_W'(partial_r[1]) + NORM_W'(partial_r[2])
+        + NORM_W'(partial_r[3]);
+  end
+
+  // PIVOT OF STEP 0
+  emit_t                tail;
+  logic                 tail_valid;
+  logic                 cand_wins;
+  logic  [  NORM_W-1:0] min_norm_r;
+  logic  [STREAM_W-1:0] min_stream_r;
+  logic  [ LABEL_W-1:0] min_label_r;
+
+  assign tail = pipe_r[NORM_STAGES];
+  assign tail_valid = pipe_valid_r[NORM_STAGES];
+  assign cand_wins  = tail.first || norm_r < min_norm_r
+      || (norm_r == min_norm_r && STREAM_W'(tail.label) < min_stream_r);
+
+  always_ff @(posedge i_clk) begin
+    if (tail_valid && tail.left && cand_wins) begin
+      min_norm_r   <= norm_r;
+      min_stream_r <= STREAM_W'(tail.label);
+      min_label_r  <= tail.label;
+    end
+  end
+
+  assign o_col_valid  = tail_valid;
+  assign o_col_first  = tail.first;
+  assign o_col_data   = tail.data;
+  assign o_col_norm   = norm_r;
+  assign o_col_stream = STREAM_W'(tail.label);
+  assign o_hdr_valid  = tail_valid && tail.last_left;
+
+  always_comb begin
+    o_hdr       = '0;
+    o_hdr.tag   = tail.meta.tag;
+    o_hdr.nt    = tail.meta.nt;
+    o_hdr.nr    = tail.meta.nr;
+    o_hdr.pivot = cand_wins ? tail.label : min_label_r;
+  end
+
+  // ASSERTIONS
+  a_first_flag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_qin_valid && !i_qin.eoj |-> i_qin.first == !loading_r);
+
+  a_marker_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_qin_valid && i_qin.eoj |-> !loading_r);
+
+  a_shape_legal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_qin_valid && beat_first |-> i_qin.nt != '0 && i_qin.nt <= i_qin.nr
+      && i_qin.nr <= NT_W'(NR_MAX));
+
+  a_last_on_matrix_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      beat_fire && !beat_marker |-> beat_last == (end_col >= beat_nt));
+
+  a_input_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && i_qin_valid && !o_qin_ready |=> i_qin_valid && $stable(
+      i_qin
+  ));
+
+endmodule
