@@ -179,49 +179,68 @@ test                           checks
 Cover points
 ------------
 
-The testbench prints these figures at the end of every top-level run. They
-are statistics lines today, not covergroups, and nothing yet fails a run that
-misses one.
+The testbench prints the figures below at the end of every top-level run. A
+scenario can require a figure with a ``cover`` line, and the run fails when
+the figure stays below it. They are counters of the testbench, not
+covergroups, so they do not yet appear in a coverage report. The right-hand
+column names the test that requires the point, where one does.
 
-==============================================  ==============================
-cover point                                     where it is seen
-==============================================  ==============================
-16 read bursts outstanding                      memory, ``max outstanding``
-read slower than 200 cycles                     memory, ``slow reads``
-read beats of the two IDs interleaved           memory, ``read ID switches``
-error response on an H read, a y read, a write  memory, error beat counts
-write bursts outstanding above 1                memory, ``max outstanding``
-APB wait states                                 APB driver
-48 vectors in flight (dispatched, not left)     trace, ``vectors in flight``
-latency close to the bound                      trace, ``max latency``
-each QAM order, nt 1 to 4, nr above nt          scenarios
-budget Nt, 32, 1024 and unbounded               scenarios
-reuse 1, 4 and a short last group               scenarios
-1/σ² per job, per subcarrier and 0              scenarios
-``SINGULAR``, ``BAD_DESC``, ``BUS_ERR``,        status checks
-``ABORTED``
-interrupt ``DONE``, ``ERROR`` and ``SINGULAR``  ``IRQ_STATUS`` checks
-==============================================  ==============================
+=========================================  ===================================
+cover point                                required by
+=========================================  ===================================
+16 read bursts outstanding                 ``top_util_4x4_16``
+read slower than 200 cycles                ``top_util_4x4_16``
+read beats of the two IDs interleaved      ``top_util_4x4_16`` (100 switches)
+48 vectors in flight                       ``top_util_4x4_16``,
+                                           ``top_abort_full``,
+                                           ``top_reset_full``
+error response on an H read                ``top_err_h_read``
+error response on a y read                 ``top_err_y_read``, ``top_err_many``
+error response on a write                  ``top_err_write``
+at least one job aborted                   ``top_abort_mid``, ``top_abort_full``
+APB wait states                            ``top_csr_basic``
+write bursts outstanding above 1           printed only
+latency close to the bound                 printed only
+each QAM order, Nt 1 to 8, nr above nt     scenarios (``top_sweep_nt``)
+budget Nt, 32, 1024 and unbounded          scenarios
+reuse 1, 4 and a short last group          scenarios
+1/σ² per job, per subcarrier and 0         scenarios
+every status flag and interrupt bit        status and ``IRQ_STATUS`` checks
+=========================================  ===================================
 
 Status
 ------
 
-What has been run so far:
+What has been run so far, with ``make test`` in the default simulator
+unless noted:
 
-* ``tb_apb``, ``tb_axi``, ``tb_axi_faults`` and ``tb_trace`` pass in both
-  simulators.
-* Every scenario generates, and every unbounded-budget vector in them agrees
-  with the exhaustive search.
-* The top-level testbench was compiled in both simulators and run against a
-  port-compatible stand-in for the block, which only checked that the
-  sequencer, the checks and the failure path work.
+* ``tb_apb``, ``tb_axi``, ``tb_axi_faults`` and ``tb_trace`` pass, also with
+  ``SIM=verilator``.
+* Every top-level test in the list passes on the current RTL except
+  ``top_ring_wrap`` and ``top_ring_wrap_2x2``. In both, the block stops
+  launching jobs after about 50 small jobs (``CONS_IDX`` stays at 0x32 and
+  0x35) with the AXI ports idle. They are listed as known issues.
+* ``top_util_4x4_16`` measured an engine utilization of 96.6% against the
+  90% target (``make test TESTS=top_util_4x4_16``).
+* Every unbounded-budget vector of the scenarios agrees with the exhaustive
+  search.
+* Planted changes to a generated test file (one output byte, one status
+  word, an output region one byte short, a utilization limit of 99%) each
+  made the run fail.
+* ``top_smoke_2x2_hard`` and ``top_abort_mid`` passed once from a random
+  two-state initial state of the block, run by hand. The list has no such
+  run yet, because the make include has no option for it.
+* Eleven top-level tests (both smoke tests, ``top_err_write``,
+  ``top_err_h_read``, ``top_abort_mid``, ``top_reset_mid``,
+  ``top_csr_basic``, ``top_sigma_per_sc``, ``top_back_to_back``,
+  ``top_workload_4x4_16`` and ``top_util_4x4_16``) passed in Verilator with
+  every variable started at random, from one build made by hand on an earlier
+  RTL snapshot.
 
 What has not been run:
 
-* No top-level test has run against the RTL yet, because not every unit
-  elaborates. The top-level tests are listed as known issues until they do.
-* No run has started the block from a random initial state in the default
-  simulator. The Verilator runs start every variable at random.
+* No top-level test through ``make test SIM=verilator``. Every test builds
+  the whole block again there, and one build took about 55 minutes.
 * The protocol checker's concurrent assertions have not been shown to fire
   on a planted fault.
 * The stream build has no top-level testbench yet.

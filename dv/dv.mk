@@ -89,6 +89,7 @@ $(eval $(call hbuf_disp_test,unit_hbuf_stream,hbuf,DV_HBUF_SOURCES,READY_PERCENT
 $(eval $(call hbuf_disp_test,unit_hbuf_slow_qr,hbuf,DV_HBUF_SOURCES,READY_PERCENT=30 QR_LATENCY=200))
 $(eval $(call hbuf_disp_test,unit_hbuf_kills,hbuf,DV_HBUF_SOURCES,KILL_PERCENT=80))
 $(eval $(call hbuf_disp_test,unit_hbuf_reset,hbuf,DV_HBUF_SOURCES,RESET_AT=700))
+$(eval $(call hbuf_disp_test,unit_hbuf_backpressure,hbuf,DV_HBUF_SOURCES,READY_PERCENT=30))
 $(eval $(call hbuf_disp_test,unit_disp,disp,DV_DISP_SOURCES,SCENARIO=0))
 $(eval $(call hbuf_disp_test,unit_disp_stream,disp,DV_DISP_SOURCES,SCENARIO=0 READY_PERCENT=100))
 $(eval $(call hbuf_disp_test,unit_disp_burst,disp,DV_DISP_SOURCES,SCENARIO=1))
@@ -137,10 +138,18 @@ $(1):
 endef
 
 $(eval $(call qhy_unit_test,unit_qhy,--jobs 12,))
+$(eval $(call qhy_unit_test,unit_qhy_slow,--jobs 12,+ready=30))
 $(eval $(call qhy_unit_test,unit_qhy_rate,--jobs 1 --rate,+valid=100 +ready=100 +delay=4 +min_rate=400))
+$(eval $(call qhy_unit_test,unit_qhy_reset,--jobs 12,+reset_at=150))
+
+.PHONY: unit_qhy_clip
+unit_qhy_clip:
+	@mkdir -p $(TEST_DIR)
+	$(call sim_run,jsd_qhy_clip_tb,,rtl/pkg/jsd_pkg.sv $(shell grep '^rtl/core/jsd_qhy_seed\|^rtl/core/jsd_qhy_clip' rtl/jsd_mm.f) dv/unit/qhy/jsd_qhy_clip_tb.sv,$(TEST_DIR),$(SEED))
 $(eval $(call rob_unit_test,unit_rob,--jobs 14,+full=1))
 $(eval $(call rob_unit_test,unit_rob_slow,--jobs 14,+ready=20 +full=1))
-$(eval $(call rob_unit_test,unit_rob_rate,--jobs 1 --rate,+ready=100 +gap=0 +min_rate=400))
+$(eval $(call rob_unit_test,unit_rob_rate,--jobs 1 --rate,+ready=100 +gap=0 +min_rate=750))
+$(eval $(call rob_unit_test,unit_rob_reset,--jobs 14,+reset_at=300))
 
 # TOP-LEVEL TESTBENCH OF THE MM BUILD
 DV_TB := dv/tb
@@ -186,3 +195,116 @@ DV_BAD_RULES := nt_zero nt_high nr_low nr_high qam_zero qam_high qam_unused budg
 	reserved7 h_align y_align o_align h_end y_end o_end
 $(foreach r,$(DV_BAD_RULES),$(eval $(call top_test,top_bad_$(r),$(DV_CASES)/bad_desc.scn,--set rule=$(r))))
 $(eval $(call dma_unit_test,unit_dma_reset,MODE=5))
+$(eval $(call dma_unit_test,unit_dma_random,MODE=6))
+$(eval $(call dma_unit_test,unit_dma_random_kill,MODE=7))
+$(eval $(call dma_unit_test,unit_dma_stress,MODE=7 SLOTS=1 READY_PERCENT=40 LAT_MAX=300))
+
+# ENGINE BRING-UP
+DV_ENG_SOURCES = -f rtl/macros/jsd_macros_sim.f rtl/pkg/jsd_pkg.sv $(COMMON_SOURCES) \
+	$(shell grep -E '^rtl/core/jsd_(pen|llr|eng)' rtl/jsd_mm.f)
+
+# $(1) rule, $(2) case options, $(3) plusargs
+define eng_bringup_test
+.PHONY: $(1)
+$(1):
+	@mkdir -p $$(TEST_DIR)
+	$$(PYTHON) -B dv/unit/eng_bringup/eng_cases.py $$(TEST_DIR)/vectors.txt --seed $$(SEED) $(2)
+	$$(call sim_run,jsd_eng_bringup_tb,,$$(DV_ENG_SOURCES) dv/unit/eng_bringup/jsd_eng_bringup_tb.sv,$$(TEST_DIR),$$(SEED)) \
+		+VECTORS=$$(TEST_DIR)/vectors.txt $(3)
+endef
+
+$(eval $(call eng_bringup_test,eng_bringup_small,--mode small --count 300,))
+$(eval $(call eng_bringup_test,eng_bringup_mid,--mode mid --count 300,))
+$(eval $(call eng_bringup_test,eng_bringup_full,--mode full --count 300,+READY=50 +GAP=40))
+$(eval $(call eng_bringup_test,eng_bringup_edge,--mode edge --count 300,))
+$(eval $(call eng_bringup_test,eng_bringup_model,--mode model --count 300,))
+$(eval $(call eng_bringup_test,eng_bringup_kill,--mode full --count 300,+KILL=15))
+$(eval $(call eng_bringup_test,eng_bringup_reset,--mode full --count 200,+RESET_AT=3000 +KILL=5))
+$(eval $(call eng_bringup_test,eng_bringup_rate,--mode full --count 200,+READY=100 +GAP=0))
+
+# SORTED QR AND ENGINE UNIT TESTBENCHES
+DV_QRD_UNIT_SOURCES = -f rtl/macros/jsd_macros_sim.f rtl/pkg/jsd_pkg.sv $(COMMON_SOURCES) \
+	$(shell grep '^rtl/core/jsd_qrd' rtl/jsd_mm.f)
+DV_ENG_UNIT_SOURCES = -f rtl/macros/jsd_macros_sim.f rtl/pkg/jsd_pkg.sv $(COMMON_SOURCES) \
+	$(shell grep -E '^rtl/core/jsd_(pen|llr|eng)' rtl/jsd_mm.f)
+
+# $(1) rule, $(2) case options, $(3) plusargs
+define qrd_unit_test
+.PHONY: $(1)
+$(1):
+	@mkdir -p $$(TEST_DIR)
+	$$(PYTHON) -B dv/unit/qrd/qrd_cases.py $$(TEST_DIR)/cases.txt --seed $$(SEED) $(2)
+	$$(call sim_run,jsd_qrd_tb,,$$(DV_QRD_UNIT_SOURCES) dv/unit/qrd/jsd_qrd_tb.sv,$$(TEST_DIR),$$(SEED)) \
+		+cases=$$(TEST_DIR)/cases.txt +out=$$(TEST_DIR)/outputs.txt $(3)
+	$$(PYTHON) -B dv/unit/qrd/qrd_residual.py $$(TEST_DIR)/cases.txt $$(TEST_DIR)/outputs.txt
+endef
+
+define eng_unit_test
+.PHONY: $(1)
+$(1):
+	@mkdir -p $$(TEST_DIR)
+	$$(PYTHON) -B dv/unit/eng/eng_cases.py $$(TEST_DIR)/cases.txt --seed $$(SEED) $(2)
+	$$(call sim_run,jsd_eng_tb,,$$(DV_ENG_UNIT_SOURCES) dv/unit/eng/jsd_eng_tb.sv,$$(TEST_DIR),$$(SEED)) \
+		+cases=$$(TEST_DIR)/cases.txt $(3)
+endef
+
+$(eval $(call qrd_unit_test,unit_qrd,--mode mix,))
+$(eval $(call qrd_unit_test,unit_qrd_rate4x4,--mode rate4 --count 200,+gap=0 +stall=0 +rate=8))
+$(eval $(call qrd_unit_test,unit_qrd_rate8x8,--mode rate8 --count 120,+gap=0 +stall=0 +rate=32))
+$(eval $(call qrd_unit_test,unit_qrd_reset,--mode mix,+reset_at=97))
+$(eval $(call eng_unit_test,unit_eng,--set small --jitter,))
+$(eval $(call eng_unit_test,unit_eng_wide,--set wide,))
+$(eval $(call eng_unit_test,unit_eng_edge,--set edge --jitter,))
+$(eval $(call eng_unit_test,unit_eng_junk,--set small,+junk=1 +ready=50 +gap=50))
+$(eval $(call eng_unit_test,unit_eng_stream,--set small,+ready=100 +gap=0 +grant=100 +foreign=0))
+$(eval $(call eng_unit_test,unit_eng_reset,--set small,+reset_at=40))
+$(eval $(call eng_unit_test,unit_eng_kill,--set small,+kill=20 +reset_at=60))
+$(eval $(call eng_unit_test,unit_eng_reset_idle,--set edge,+reset_idle=1))
+
+# MUTANTS
+# The Makefile's mutants target runs this rule.
+.PHONY: dv_mutants
+dv_mutants:
+	$(PYTHON) -B dv/mutants/run.py --jobs $(JOBS)
+
+# FORMAL PROPERTIES
+# The Makefile's formal target runs dv_formal. Each job runs from dv/formal,
+# where its file list is relative, and sby exits non-zero on a failed,
+# undecided or timed-out proof.
+FORMAL_DIR := $(BUILD_DIR)/formal
+FORMAL_JOBS := pen:qam4 pen:qam16 pen:mixed llr:qam4 llr:qam16 llr:mixed rob:bmc40 disp:bmc30
+
+formal_file = $(word 1,$(subst :, ,$(1)))
+formal_task = $(word 2,$(subst :, ,$(1)))
+
+.PHONY: dv_formal $(addprefix formal_,$(subst :,_,$(FORMAL_JOBS)))
+dv_formal: $(addprefix formal_,$(subst :,_,$(FORMAL_JOBS)))
+	@echo "formal: every proof passed"
+
+$(foreach j,$(FORMAL_JOBS),$(eval formal_$(subst :,_,$(j)): ; \
+	@mkdir -p $(FORMAL_DIR) && cd dv/formal && sby -f -d $(abspath $(FORMAL_DIR))/$(subst :,_,$(j)) \
+	jsd_$(call formal_file,$(j)).sby $(call formal_task,$(j)) > $(abspath $(FORMAL_DIR))/$(subst :,_,$(j)).log 2>&1 \
+	&& echo "formal $(j): PASS" || { tail -n 20 $(abspath $(FORMAL_DIR))/$(subst :,_,$(j)).log; echo "formal $(j): FAIL"; exit 1; }))
+
+# The same checkers bound into unit testbenches
+DV_FORMAL_ENG_BIND := dv/formal/jsd_pen_check.sv dv/formal/jsd_llr_check.sv \
+	dv/formal/jsd_pen_bind.sv dv/formal/jsd_llr_bind.sv
+DV_FORMAL_ROB_BIND := dv/formal/jsd_rob_check.sv dv/formal/jsd_rob_bind.sv
+DV_FORMAL_DISP_BIND := dv/formal/jsd_disp_check.sv dv/formal/jsd_disp_bind.sv
+
+.PHONY: sva_eng sva_rob sva_disp
+sva_eng:
+	@mkdir -p $(TEST_DIR)
+	$(PYTHON) -B dv/unit/eng/eng_cases.py $(TEST_DIR)/cases.txt --seed $(SEED) --set small --jitter
+	$(call sim_run,jsd_eng_tb,,$(DV_ENG_UNIT_SOURCES) $(DV_FORMAL_ENG_BIND) dv/unit/eng/jsd_eng_tb.sv,$(TEST_DIR),$(SEED)) \
+		+cases=$(TEST_DIR)/cases.txt
+
+sva_rob:
+	@mkdir -p $(TEST_DIR)
+	$(PYTHON) -B dv/unit/rob/rob_case.py --seed $(SEED) --out $(TEST_DIR) --jobs 14
+	$(call sim_run,jsd_rob_tb,,$(DV_ROB_SOURCES) $(DV_FORMAL_ROB_BIND) dv/unit/rob/jsd_rob_tb.sv,$(TEST_DIR),$(SEED)) \
+		+case=$(TEST_DIR) +full=1
+
+sva_disp:
+	@mkdir -p $(TEST_DIR)
+	$(call sim_run,jsd_disp_tb,SCENARIO=0,$(DV_DISP_SOURCES) $(DV_FORMAL_DISP_BIND) dv/unit/disp/jsd_disp_tb.sv,$(TEST_DIR),$(SEED))

@@ -1,0 +1,727 @@
+#!/usr/bin/env python3
+"""Build a top-level test of the mm build from a scenario.
+
+Usage: gen_test.py SCENARIO -o TEST_FILE [--seed N] [--set KEY=VALUE ...]
+
+Scenario
+--------
+A scenario is a text file, one statement per line, '#' starts a comment.
+``${KEY}`` is replaced by the value given with ``--set KEY=VALUE``.
+
+``seed N``
+    Seed of the channels, symbols, noise, addresses and of the testbench's
+    random ready and latency streams. ``--seed`` overrides it.
+``ready_low PCT`` / ``latency MAX LONG_PCT``
+    Share of ready-low cycles on every ready the memory drives (default 25),
+    and the read latency spread: most reads take 1 to MAX cycles, LONG_PCT
+    percent take MAX+1 to MAX+120 (default 200 and 10).
+``job KEY=VALUE ...``
+    One descriptor in the firmware syntax of the model (nt, nr, qam, out,
+    budget, clip, llr_shift, sigma2inv, nsc, reuse, irq), plus:
+    ``snr=DB`` (default 12), ``sigma2inv=auto`` (the default: 1/sigma^2 and
+    llr_shift from the noise, 1 LLR LSB = 0.5 natural units; with
+    ``sigma2inv=per_sc`` every subcarrier gets its own noise level and value),
+    ``edge=zero_col|weak_col|corner`` (column 0 of group 0 zero, column 0 of
+    group 0 at +-1, or symbols on the constellation corners).
+    Addresses are chosen by the generator unless given (h, y, o).
+``bad RULE [KEY=VALUE ...]``
+    A descriptor that breaks one rule, built from a small good one. RULE is
+    one of BAD_RULES below.
+``rderr job=I stream=h|y beat=K [resp=slverr|decerr]``
+``wrerr job=I beat=K [resp=slverr|decerr]``
+    Error response on beat K (16 bytes) of job I's region. Jobs count from 0
+    in scenario order over the whole test.
+``abort disp=N``
+    Ring the jobs so far, wait until N vectors were dispatched since the last
+    reset, then write ABORT. Jobs rung before it retire with their own outcome
+    or ABORTED, and at least one must be aborted.
+``reset disp=N``
+    Ring the jobs so far, wait for N dispatches, then reset the block and the
+    memory's AXI state. Those jobs are abandoned. The ring restarts at 0.
+``wait``
+    Ring the jobs so far, wait until all have retired and check them. A wait
+    is implied at the end.
+``ring``
+    Write and ring the jobs so far without waiting for them.
+``irq_enable MASK``
+    Write IRQ_ENABLE (hexadecimal). The interrupt checks follow it.
+``raw COMMAND ...``
+    One line of the test file, copied as it is (register checks).
+``cover NAME=LEAST ...``
+    Testbench figures that must reach at least LEAST by the end of the test:
+    inflight (vectors dispatched and not yet left), out_rd and out_wr (AXI
+    bursts outstanding), slow_reads (over the latency spread), id_switches
+    (read beats of one ID after the other), rd_err and wr_err (error beats and
+    bursts sent), aborted (jobs), apb_waits (APB wait states).
+``measure util from=N to=M [min=PCT]``
+    Ring the jobs so far and count engine utilization with the performance
+    counters between dispatch N and dispatch M. Below PCT (default 90) the
+    test fails.
+
+Jobs between two events are written to the ring and rung with one doorbell
+write.
+
+Test file
+---------
+Plain text read by the testbench (dv/tb/jsd_tb_top.sv), one command per line,
+every number hexadecimal without a prefix, '#' starts a comment. Commands run
+in order.
+
+=========================================  =====================================
+command                                    meaning
+=========================================  =====================================
+seed S / timeout CYCLES                    random streams; watchdog limit
+ready_low PCT / latency MAX LONG_PCT       memory backpressure and latency
+m ADDR WORD                                32-bit little-endian memory word
+region ADDR LEN                            bytes the block may write
+rderr ADDR LEN RESP / wrerr ADDR LEN RESP  error response on beats in the range
+e JOB ADDR BYTE                            expected output byte of job JOB
+job JOB ENTRY BUDGET NSC H HLEN Y YLEN     registers a job for the trace, read
+    O OLEN BAD                             and output checks, in ring order
+wr ADDR DATA STRB ERR                      APB write, PSLVERR must equal ERR
+rd ADDR DATA MASK ERR                      APB read, checked under MASK
+poll ADDR DATA MASK CYCLES                 APB reads until the masked value
+                                           matches, at most CYCLES cycles
+idle CYCLES                                wait
+waitdisp COUNT CYCLES                      wait for COUNT dispatches since reset
+reset CYCLES                               reset block and memory, then read ID
+                                           in the first cycle after reset
+stat JOB STATUS ALT                        JOB_STAT must be STATUS or ALT (ALT 0:
+                                           none); then the job's trace, reads and
+                                           output bytes are checked
+need COUNT                                 at least COUNT jobs must be aborted
+cover NAME LEAST                           a testbench figure must reach LEAST
+util PCT                                   engine utilization from the counters
+                                           must be at least PCT
+irq LEVEL                                  o_irq must be LEVEL
+end                                        last line
+=========================================  =====================================
+
+Expected values come from the bit-exact model in dv/model. For unbounded
+budgets the model's hard decision and metric are also compared with the
+exhaustive fixed-point search of dv/model/jsd_exhaustive.py.
+"""
+
+import argparse
+import math
+import random
+import re
+import struct
+import sys
+from pathlib import Path
+
+MODEL_DIR = Path(__file__).resolve().parent.parent / "model"
+sys.path.insert(0, str(MODEL_DIR))
+
+from jsd_model import (QAM_BITS, STAT_ABORTED, STAT_BUS_ERR, STAT_DONE, STAT_SINGULAR,  # noqa: E402
+                       Descriptor, bad_reasons, decode_descriptor, is_bad, run_job)
+from jsd_exhaustive import fixed_point_exhaustive  # noqa: E402
+
+# REGISTERS
+REG_ID = 0x000
+REG_VERSION = 0x004
+REG_CTRL = 0x008
+REG_PROD_IDX = 0x010
+REG_CONS_IDX = 0x014
+REG_ABORT = 0x018
+REG_LAST_STAT = 0x01C
+REG_IRQ_STATUS = 0x020
+REG_IRQ_ENABLE = 0x024
+REG_PERF_CTRL = 0x030
+REG_VECTORS = 0x04C
+REG_RING = 0x800
+
+ID_VALUE = 0x4A534400
+RESP = {"slverr": 2, "decerr": 3}
+EXHAUSTIVE_LIMIT = 1 << 22
+COVER_POINTS = ("inflight", "out_rd", "out_wr", "slow_reads", "id_switches", "rd_err", "wr_err",
+                "aborted", "apb_waits")
+Y_RMS = 4096  # rms of y per component, 18 dB below full scale
+
+# Each bad rule edits the fields of a small good descriptor.
+BAD_RULES = {
+    "nt_zero": dict(nt=0),
+    "nt_high": dict(nt=9, nr=8),
+    "nr_low": dict(nt=2, nr=1),
+    "nr_high": dict(nt=2, nr=9),
+    "qam_zero": dict(qam=[1, 0]),
+    "qam_high": dict(qam=[1, 7]),
+    "qam_unused": dict(qam=[1, 1, 2]),
+    "budget_low": dict(budget=1),
+    "budget_high": dict(budget=1025),
+    "clip_zero": dict(clip=0),
+    "nsc_zero": dict(nsc=0),
+    "reuse_zero": dict(reuse=0),
+    "reserved0": dict(reserved=(0, 1 << 11)),
+    "reserved0_high": dict(reserved=(0, 1 << 30)),
+    "reserved0_mid": dict(reserved=(0, 1 << 23)),
+    "reserved2": dict(reserved=(2, 1 << 24)),
+    "reserved7": dict(reserved=(7, 1 << 31)),
+    "h_align": dict(h_offset=4),
+    "y_align": dict(y_offset=8),
+    "o_align": dict(o_offset=12),
+    "h_end": dict(h_addr=(1 << 40) - 16),
+    "y_end": dict(y_addr=(1 << 40) - 16),
+    "o_end": dict(o_addr=(1 << 40) - 16, nsc=8),
+}
+
+
+class ScenarioError(Exception):
+    pass
+
+
+# MEMORY IMAGE
+
+class Memory:
+    def __init__(self):
+        self.bytes = {}
+
+    def write_word(self, addr, word):
+        for i in range(4):
+            self.bytes[addr + i] = (word >> (8 * i)) & 0xFF
+
+    def read(self, addr, nbytes):
+        return bytes(self.bytes.get(addr + i, 0) for i in range(nbytes))
+
+
+class Allocator:
+    """Hands out 16-byte aligned regions, some of them close to a 4 KB boundary."""
+
+    def __init__(self, rng, base):
+        self.rng = rng
+        self.next = base
+
+    def take(self, nbytes):
+        addr = self.next + 16 * self.rng.randrange(0, 256)
+        if self.rng.random() < 0.5:
+            page_end = (addr | 0xFFF) + 1
+            addr = page_end - 16 * self.rng.randrange(1, 8)
+        self.next = (addr + nbytes + 15) & ~15
+        return addr
+
+
+# CHANNELS AND SYMBOLS
+
+def pam_count(code):
+    return 1 << (QAM_BITS[code] // 2)
+
+
+def symbol_energy(code):
+    count = pam_count(code)
+    return 2 * (count * count - 1) / 3
+
+
+def word_of(re_part, im_part):
+    return (re_part & 0xFFFF) | (im_part & 0xFFFF) << 16
+
+
+def draw_channel(rng, nr, nt, amplitude):
+    return [[(round(rng.gauss(0, amplitude)), round(rng.gauss(0, amplitude)))
+             for _ in range(nt)] for _ in range(nr)]
+
+
+def draw_levels(rng, codes, corner):
+    levels = []
+    for code in codes:
+        count = pam_count(code)
+        if corner:
+            levels.append((rng.choice((0, count - 1)), rng.choice((0, count - 1))))
+        else:
+            levels.append((rng.randrange(count), rng.randrange(count)))
+    return levels
+
+
+def receive(rng, H, levels, codes, n0):
+    x = [(2 * p_i - (pam_count(c) - 1), 2 * p_q - (pam_count(c) - 1))
+         for (p_i, p_q), c in zip(levels, codes)]
+    deviation = math.sqrt(n0 / 2)
+    y = []
+    for row in H:
+        re_part = sum(h[0] * s[0] - h[1] * s[1] for h, s in zip(row, x))
+        im_part = sum(h[0] * s[1] + h[1] * s[0] for h, s in zip(row, x))
+        y.append((round(re_part + rng.gauss(0, deviation)),
+                  round(im_part + rng.gauss(0, deviation))))
+    return y
+
+
+def fits16(values):
+    return all(-32768 <= v <= 32767 for pair in values for v in pair)
+
+
+def llr_scaling(n0_values):
+    """llr_shift and 1/sigma^2 values for one LSB = 0.5 natural LLR units.
+
+    One LSB is sigma2inv 2^-(llr_shift+18) per squared y unit, which must be
+    2/n0. The shift is the largest that keeps every value in 16 bits.
+    """
+    units = [2.0 / n0 for n0 in n0_values]
+    shift = 0
+    while shift < 63 and max(units) * 2 ** (shift + 19) < 65536:
+        shift += 1
+    sigmas = [min(65535, max(1, round(u * 2 ** (shift + 18)))) for u in units]
+    return shift, sigmas
+
+
+# SCENARIO
+
+class Job:
+    def __init__(self, seq, words, bad):
+        self.seq = seq
+        self.words = words
+        self.bad = bad
+        self.entry = None
+        self.kill = None          # "bus_err" when an error is injected
+        self.error_line = None
+        self.may_abort = False
+        self.result = None
+
+    @property
+    def desc(self):
+        return decode_descriptor(self.words)
+
+
+class Generator:
+    def __init__(self, seed, lines):
+        self.seed = seed
+        self.rng = random.Random(seed)
+        self.mem = Memory()
+        self.h_alloc = Allocator(self.rng, 0x00_8000_0000)
+        self.y_alloc = Allocator(self.rng, 0x01_2000_0000)
+        self.o_alloc = Allocator(self.rng, 0xA5_4000_0000)
+        self.lines = lines
+        self.out = []
+        self.jobs = []
+        self.batch = []
+        self.rung = []            # rung and not yet checked
+        self.prod = 0
+        self.cycles = 20000
+        self.ready_low = 25
+        self.latency = (200, 10)
+        self.need_aborted = 0
+        self.irq_value = 0
+        self.irq_mask = 0x7
+        self.irq_enable = 0x7
+        self.vectors_done = 0
+        self.counters_exact = True
+        self.exhaustive_vectors = 0
+        self.covers = []
+
+    # OUTPUT
+    def emit(self, text):
+        self.out.append(text)
+
+    def apb_write(self, addr, data, err=0):
+        self.emit(f"wr {addr:03x} {data & 0xFFFFFFFF:x} f {err}")
+
+    def apb_read(self, addr, data, mask=0xFFFFFFFF, err=0):
+        self.emit(f"rd {addr:03x} {data & 0xFFFFFFFF:x} {mask:x} {err}")
+
+    # JOBS
+    def good_job(self, fields, seq):
+        keys = dict(token.split("=", 1) for token in fields)
+        snr = float(keys.pop("snr", "12"))
+        edge = keys.pop("edge", None)
+        sigma_text = keys.get("sigma2inv", "auto")
+        if sigma_text == "auto":
+            keys.pop("sigma2inv", None)
+        desc = Descriptor.from_text(" ".join(f"{k}={v}" for k, v in keys.items()))
+        if "llr_shift" in keys or "shift" in keys:
+            fixed_shift = desc.llr_shift
+        else:
+            fixed_shift = None
+        codes = desc.stream_qam
+        if desc.nt < 1 or desc.nr < desc.nt or desc.nr > 8 or any(c not in QAM_BITS for c in codes):
+            raise ScenarioError(f"job {seq}: not a good shape, use 'bad' for bad descriptors")
+
+        # CHANNELS
+        amplitude = Y_RMS / math.sqrt(sum(symbol_energy(c) for c in codes)) / math.sqrt(2)
+        energy = sum(symbol_energy(c) for c in codes) / len(codes)
+        matrices = []
+        for group in range(desc.groups):
+            H = draw_channel(self.rng, desc.nr, desc.nt, amplitude)
+            if group == 0 and edge == "zero_col":
+                for row in H:
+                    row[0] = (0, 0)
+            if group == 0 and edge == "weak_col":
+                for row in H:
+                    row[0] = (self.rng.choice((-1, 0, 1)), self.rng.choice((-1, 0, 1)))
+            matrices.append(H)
+
+        # NOISE AND SYMBOLS
+        records = []
+        n0_values = []
+        for sc in range(desc.nsc):
+            H = matrices[sc // desc.reuse]
+            gain = sum(h[0] ** 2 + h[1] ** 2 for row in H for h in row) / desc.nr
+            n0 = max(gain * energy / 10 ** (snr / 10), 1.0)
+            if desc.sigma_mode == 1:
+                n0 *= 2 ** self.rng.uniform(-1, 1)
+            n0_values.append(n0)
+            for _ in range(100):
+                y = receive(self.rng, H, draw_levels(self.rng, codes, edge == "corner"), codes, n0)
+                if fits16(y):
+                    break
+            else:
+                raise ScenarioError(f"job {seq}: y does not fit 16 bits")
+            records.append(y)
+        for H in matrices:
+            if not fits16([h for row in H for h in row]):
+                raise ScenarioError(f"job {seq}: H does not fit 16 bits")
+
+        # LLR SCALING
+        if sigma_text in ("auto", "per_sc"):
+            shift, sigmas = llr_scaling(n0_values if desc.sigma_mode else
+                                        [sum(n0_values) / len(n0_values)])
+            if fixed_shift is not None:
+                shift = fixed_shift
+            desc.llr_shift = shift
+            if desc.sigma_mode == 0:
+                desc.sigma2inv = sigmas[0]
+        else:
+            sigmas = [desc.sigma2inv]
+
+        # REGIONS
+        desc.h_addr = int(keys["h"], 0) if "h" in keys else self.h_alloc.take(desc.h_bytes)
+        desc.y_addr = int(keys["y"], 0) if "y" in keys else self.y_alloc.take(desc.y_bytes)
+        desc.o_addr = int(keys["o"], 0) if "o" in keys else self.o_alloc.take(desc.out_bytes)
+        size = desc.nr * desc.nt
+        for group, H in enumerate(matrices):
+            for j in range(desc.nt):
+                for i in range(desc.nr):
+                    self.mem.write_word(desc.h_addr + 4 * (size * group + j * desc.nr + i),
+                                        word_of(*H[i][j]))
+        for sc, y in enumerate(records):
+            base = desc.y_addr + desc.y_record_bytes * sc
+            for i, sample in enumerate(y):
+                self.mem.write_word(base + 4 * i, word_of(*sample))
+            if desc.sigma_mode == 1:
+                sigma = sigmas[sc] if sigma_text in ("auto", "per_sc") else desc.sigma2inv
+                self.mem.write_word(base + 4 * desc.nr, sigma | self.rng.randrange(1 << 16) << 16)
+        words = desc.to_words()
+        if is_bad(words):
+            raise ScenarioError(f"job {seq}: descriptor is bad: {bad_reasons(words)}")
+        return Job(seq, words, False)
+
+    def bad_job(self, rule, fields, seq):
+        if rule not in BAD_RULES:
+            raise ScenarioError(f"unknown bad rule {rule}; known: {', '.join(BAD_RULES)}")
+        desc = Descriptor.from_text("job nt=2 nr=2 qam=4 out=llr budget=8 clip=12 nsc=4 reuse=2 "
+                                    + " ".join(fields))
+        desc.h_addr = self.h_alloc.take(64)
+        desc.y_addr = self.y_alloc.take(64)
+        desc.o_addr = self.o_alloc.take(64)
+        reserved = None
+        for key, value in BAD_RULES[rule].items():
+            if key == "reserved":
+                reserved = value
+            elif key.endswith("_offset"):
+                name = key[0] + "_addr"
+                setattr(desc, name, getattr(desc, name) + value)
+            else:
+                setattr(desc, key, value)
+        words = desc.to_words()
+        if reserved is not None:
+            words[reserved[0]] |= reserved[1]
+        if not is_bad(words):
+            raise ScenarioError(f"bad rule {rule} gave a good descriptor")
+        return Job(seq, words, True)
+
+    # EXPECTED VALUES
+    def expect(self, job, kill=None):
+        result = run_job(job.words, self.mem.read, build="mm", kill=kill)
+        job.result = result
+        if job.bad:
+            return
+        desc = job.desc
+        if len(result.out_bytes) != desc.out_bytes:
+            raise ScenarioError(f"job {job.seq}: model gave {len(result.out_bytes)} output bytes")
+        if desc.budget is None:
+            self.check_exhaustive(job)
+
+    def check_exhaustive(self, job):
+        for vector in job.result.vectors:
+            points = 1
+            for code in vector.qam_per_level:
+                points *= 1 << QAM_BITS[code]
+            if points > EXHAUSTIVE_LIMIT:
+                raise ScenarioError(f"job {job.seq}: {points} points is too many for the "
+                                    "exhaustive check of an unbounded budget")
+            R = job.result.matrices[vector.group].R
+            reference = fixed_point_exhaustive(R, vector.ybar, vector.qam_per_level, vector.perm)
+            if (reference.symbols != list(vector.result.symbols)
+                    or reference.lam_ml != vector.result.lam_ml):
+                raise ScenarioError(
+                    f"job {job.seq} subcarrier {vector.sc}: model ML {vector.result.symbols} "
+                    f"metric {vector.result.lam_ml}, exhaustive {reference.symbols} metric "
+                    f"{reference.lam_ml}")
+            self.exhaustive_vectors += 1
+
+    def estimate_cycles(self, job):
+        if job.bad or job.result is None:
+            return 200
+        desc = job.desc
+        visits = sum(v.visits for v in job.result.vectors)
+        return 4 * visits + 50 * desc.nsc + 40 * desc.groups + 1000
+
+    # BATCHES
+    def ring_batch(self):
+        if not self.batch:
+            return
+        if len(self.rung) + len(self.batch) > 64:
+            raise ScenarioError("more than 64 jobs rung at once")
+        for job in self.batch:
+            job.entry = self.prod & 63
+            self.prod = (self.prod + 1) & 127
+            self.expect(job, job.kill)
+            desc = job.desc
+            if job.bad:
+                self.emit(f"job {job.seq:x} {job.entry:x} 0 0 0 0 0 0 0 0 1")
+            else:
+                self.emit(f"region {desc.o_addr:x} {desc.out_bytes:x}")
+                self.emit(f"job {job.seq:x} {job.entry:x} {desc.budget or 0xFFFF:x} "
+                          f"{desc.nsc:x} {desc.h_addr:x} {desc.h_bytes:x} {desc.y_addr:x} "
+                          f"{desc.y_bytes:x} {desc.o_addr:x} {desc.out_bytes:x} 0")
+                for offset, value in enumerate(job.result.out_bytes):
+                    self.emit(f"e {job.seq:x} {desc.o_addr + offset:x} {value:x}")
+            for index, word in enumerate(job.words):
+                self.apb_write(REG_RING + 32 * job.entry + 4 * index, word)
+            self.cycles += self.estimate_cycles(job)
+        self.apb_write(REG_PROD_IDX, self.prod)
+        self.rung.extend(self.batch)
+        self.batch = []
+
+    def wait_all(self):
+        self.ring_batch()
+        if not self.rung:
+            return
+        self.emit(f"poll {REG_CONS_IDX:03x} {self.prod:x} 7f {self.cycles:x}")
+        last = None
+        for job in self.rung:
+            status = job.result.status | job.entry
+            alt = 0
+            if job.may_abort:
+                abort_result = run_job(job.words, self.mem.read, build="mm", kill="abort")
+                alt = abort_result.status | job.entry
+                self.irq_mask &= ~(job.result.irq ^ abort_result.irq)
+                self.irq_value |= job.result.irq & abort_result.irq
+                self.counters_exact = False
+            else:
+                self.irq_value |= job.result.irq
+            if job.kill is not None:
+                self.counters_exact = False
+            if job.may_abort:
+                self.irq_value |= 0x2
+                self.irq_mask |= 0x2
+            self.emit(f"stat {job.seq:x} {status:x} {alt:x}")
+            if not job.bad and job.kill is None and not job.may_abort:
+                self.vectors_done += job.desc.nsc
+            last = (status, alt)
+        if last[1] == 0:
+            self.apb_read(REG_LAST_STAT, last[0])
+        else:
+            self.apb_read(REG_LAST_STAT, last[0], 0xFFFF_E1FF)
+        self.emit(f"need {self.need_aborted:x}")
+        if self.counters_exact:
+            self.apb_read(REG_VECTORS, self.vectors_done)
+        self.apb_read(REG_IRQ_STATUS, self.irq_value, self.irq_mask)
+        if self.irq_value & self.irq_mask & self.irq_enable:
+            self.emit("irq 1")
+        elif (self.irq_mask & self.irq_enable) == self.irq_enable:
+            self.emit("irq 0")
+        self.apb_write(REG_IRQ_STATUS, 0x7)
+        self.apb_read(REG_IRQ_STATUS, 0)
+        self.emit("irq 0")
+        self.irq_value = 0
+        self.irq_mask = 0x7
+        self.rung = []
+
+    def start(self):
+        self.emit("reset 8")
+        self.apb_read(REG_ID, ID_VALUE)
+        self.apb_read(REG_VERSION, 0x0100, 0x1FFFF)
+        self.apb_read(REG_CONS_IDX, 0)
+        self.apb_write(REG_IRQ_ENABLE, 0x7)
+        self.apb_write(REG_PERF_CTRL, 0x1)
+        self.apb_write(REG_CTRL, 0x1)
+
+    # PARSE
+    def run(self):
+        settings = []
+        body = []
+        for number, raw in enumerate(self.lines, 1):
+            text = raw.split("#", 1)[0].strip()
+            if not text:
+                continue
+            words = text.split()
+            if words[0] in ("seed", "ready_low", "latency"):
+                settings.append(words)
+            else:
+                body.append((number, words))
+        for words in settings:
+            if words[0] == "ready_low":
+                self.ready_low = int(words[1])
+            elif words[0] == "latency":
+                self.latency = (int(words[1]), int(words[2]))
+
+        # Pass 1 creates every job, so error lines may name later jobs.
+        errors = []
+        for number, words in body:
+            try:
+                if words[0] == "job":
+                    job = self.good_job(words[1:], len(self.jobs))
+                    self.jobs.append(job)
+                elif words[0] == "bad":
+                    if len(words) < 2:
+                        raise ScenarioError("bad needs a rule")
+                    self.jobs.append(self.bad_job(words[1], words[2:], len(self.jobs)))
+                elif words[0] in ("rderr", "wrerr"):
+                    errors.append((number, words))
+            except (ScenarioError, KeyError, ValueError) as error:
+                raise ScenarioError(f"line {number}: {error}") from error
+
+        for number, words in errors:
+            keys = dict(token.split("=", 1) for token in words[1:])
+            index = int(keys["job"])
+            if index >= len(self.jobs) or self.jobs[index].bad:
+                raise ScenarioError(f"line {number}: job {index} is not a good job")
+            job = self.jobs[index]
+            desc = job.desc
+            beat = int(keys.get("beat", "0"))
+            resp = RESP[keys.get("resp", "slverr")]
+            if words[0] == "rderr":
+                stream = keys.get("stream", "h")
+                base, size = ((desc.h_addr, desc.h_bytes) if stream == "h"
+                              else (desc.y_addr, desc.y_bytes))
+            else:
+                base, size = desc.o_addr, desc.out_bytes
+            if 16 * beat >= size:
+                raise ScenarioError(f"line {number}: beat {beat} is past the region")
+            job.error_line = f"{words[0]} {base + 16 * beat:x} 10 {resp:x}"
+            job.kill = "bus_err"
+
+        # Pass 2 writes the sequence.
+        self.emit(f"# generated by dv/gen/gen_test.py, seed {self.seed}")
+        self.emit(f"seed {self.seed & 0xFFFFFFFF:x}")
+        self.emit(f"ready_low {self.ready_low:x}")
+        self.emit(f"latency {self.latency[0]:x} {self.latency[1]:x}")
+        timeout_at = len(self.out)
+        self.emit("timeout 0")
+        self.start()
+        self.emit_memory()
+        for job in self.jobs:
+            if job.error_line:
+                self.emit(job.error_line)
+        job_iter = iter(self.jobs)
+        for number, words in body:
+            command = words[0]
+            if command in ("job", "bad"):
+                self.batch.append(next(job_iter))
+            elif command in ("rderr", "wrerr"):
+                continue
+            elif command == "wait":
+                self.wait_all()
+            elif command == "irq_enable":
+                self.irq_enable = int(words[1], 16)
+                self.apb_write(REG_IRQ_ENABLE, self.irq_enable)
+            elif command == "ring":
+                self.ring_batch()
+            elif command == "cover":
+                for token in words[1:]:
+                    name, least = token.split("=", 1)
+                    if name not in COVER_POINTS:
+                        raise ScenarioError(f"line {number}: unknown cover point {name}")
+                    self.covers.append(f"cover {name} {int(least):x}")
+            elif command == "raw":
+                self.emit(" ".join(words[1:]))
+            elif command == "measure":
+                keys = dict(token.split("=", 1) for token in words[2:])
+                if words[1:2] != ["util"]:
+                    raise ScenarioError(f"line {number}: only 'measure util' is known")
+                self.ring_batch()
+                self.emit(f"waitdisp {int(keys['from']):x} {self.cycles:x}")
+                self.apb_write(REG_PERF_CTRL, 0x3)
+                self.emit(f"waitdisp {int(keys['to']):x} {self.cycles:x}")
+                self.apb_write(REG_PERF_CTRL, 0x0)
+                self.emit(f"util {int(keys.get('min', '90')):x}")
+                self.counters_exact = False
+            elif command in ("abort", "reset"):
+                keys = dict(token.split("=", 1) for token in words[1:])
+                count = int(keys.get("disp", "1"))
+                self.ring_batch()
+                self.emit(f"waitdisp {count:x} {self.cycles:x}")
+                if command == "abort":
+                    self.apb_write(REG_ABORT, 1)
+                    for job in self.rung:
+                        job.may_abort = True
+                    self.need_aborted += 1
+                else:
+                    self.emit("reset 8")
+                    self.rung = []
+                    self.prod = 0
+                    self.irq_value = 0
+                    self.vectors_done = 0
+                    self.apb_read(REG_ID, ID_VALUE)
+                    self.apb_read(REG_CONS_IDX, 0)
+                    self.apb_read(REG_PROD_IDX, 0)
+                    self.apb_read(REG_IRQ_STATUS, 0)
+                    self.apb_write(REG_IRQ_ENABLE, 0x7)
+                    self.irq_enable = 0x7
+                    self.apb_write(REG_PERF_CTRL, 0x1)
+                    self.apb_write(REG_CTRL, 0x1)
+            else:
+                raise ScenarioError(f"line {number}: unknown statement {command}")
+        self.wait_all()
+        self.out.extend(self.covers)
+        self.emit("end")
+        self.out[timeout_at] = f"timeout {2 * self.cycles + 50000:x}"
+        return "\n".join(self.out) + "\n"
+
+    def emit_memory(self):
+        words = sorted({addr & ~3 for addr in self.mem.bytes})
+        for addr in words:
+            value = int.from_bytes(self.mem.read(addr, 4), "little")
+            self.emit(f"m {addr:x} {value:x}")
+
+
+def load_scenario(path, settings):
+    text = Path(path).read_text()
+    for key, value in settings.items():
+        text = text.replace("${" + key + "}", value)
+    missing = re.findall(r"\$\{(\w+)\}", text)
+    if missing:
+        raise ScenarioError(f"no value for {', '.join(sorted(set(missing)))}")
+    return text.splitlines()
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Build a top-level test from a scenario.")
+    parser.add_argument("scenario")
+    parser.add_argument("-o", "--output", required=True)
+    parser.add_argument("--seed", type=int)
+    parser.add_argument("--set", action="append", default=[], metavar="KEY=VALUE")
+    args = parser.parse_args()
+
+    try:
+        settings = dict(item.split("=", 1) for item in args.set)
+        lines = load_scenario(args.scenario, settings)
+        seed = args.seed
+        if seed is None:
+            seeds = [line.split()[1] for line in lines if line.split()[:1] == ["seed"]]
+            seed = int(seeds[-1]) if seeds else 1
+        generator = Generator(seed, lines)
+        text = generator.run()
+    except (ScenarioError, OSError, ValueError, KeyError) as error:
+        print(f"gen_test: {args.scenario}: {error}", file=sys.stderr)
+        return 1
+
+    output = Path(args.output)
+    output.parent.mkdir(parents=True, exist_ok=True)
+    output.write_text(text)
+    jobs = len(generator.jobs)
+    print(f"gen_test: {output}: {jobs} jobs, {generator.exhaustive_vectors} vectors checked "
+          f"against the exhaustive search")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

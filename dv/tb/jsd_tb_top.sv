@@ -1,0 +1,556 @@
+`timescale 1ns / 1ps
+// Top-level testbench of the mm build, driven by a generated test file.
+`timescale 1ns / 1ps
+module jsd_tb_top
+  import jsd_tb_pkg::*;
+#(
+  parameter int unsigned ENGINES   = 12,
+  parameter string       TEST_FILE = ""
+);
+
+  localparam int unsigned ADDR_W = 40;
+  localparam int unsigned ID_W   = 4;
+
+  // CLOCK AND RESET
+  logic i_clk;
+  logic i_rst_n;
+
+  initial i_clk = 1'b0;
+  always #1.389 i_clk = ~i_clk;
+
+  // DUT SIGNALS
+  logic              apb_psel;
+  logic              apb_penable;
+  logic              apb_pwrite;
+  logic [11:0]       apb_paddr;
+  logic [31:0]       apb_pwdata;
+  logic [3:0]        apb_pstrb;
+  logic [2:0]        apb_pprot;
+  logic              apb_pready;
+  logic [31:0]       apb_prdata;
+  logic              apb_pslverr;
+  logic              irq;
+
+  logic              axi_arvalid;
+  logic              axi_arready;
+  logic [ID_W-1:0]   axi_arid;
+  logic [ADDR_W-1:0] axi_araddr;
+  logic [7:0]        axi_arlen;
+  logic [2:0]        axi_arsize;
+  logic [1:0]        axi_arburst;
+  logic [3:0]        axi_arcache;
+  logic [2:0]        axi_arprot;
+  logic              axi_rvalid;
+  logic              axi_rready;
+  logic [ID_W-1:0]   axi_rid;
+  logic [127:0]      axi_rdata;
+  logic [1:0]        axi_rresp;
+  logic              axi_rlast;
+  logic              axi_awvalid;
+  logic              axi_awready;
+  logic [ID_W-1:0]   axi_awid;
+  logic [ADDR_W-1:0] axi_awaddr;
+  logic [7:0]        axi_awlen;
+  logic [2:0]        axi_awsize;
+  logic [1:0]        axi_awburst;
+  logic [3:0]        axi_awcache;
+  logic [2:0]        axi_awprot;
+  logic              axi_wvalid;
+  logic              axi_wready;
+  logic [127:0]      axi_wdata;
+  logic [15:0]       axi_wstrb;
+  logic              axi_wlast;
+  logic              axi_bvalid;
+  logic              axi_bready;
+  logic [ID_W-1:0]   axi_bid;
+  logic [1:0]        axi_bresp;
+
+  logic              trc_disp_valid;
+  logic [5:0]        trc_disp_job;
+  logic [15:0]       trc_disp_sc;
+  logic              trc_rel_valid;
+  logic [5:0]        trc_rel_job;
+  logic [15:0]       trc_rel_sc;
+
+  // DUT
+  jsd_top #(
+    .ENGINES (ENGINES)
+  ) u_dut (
+    .i_clk            (i_clk),
+    .i_rst_n          (i_rst_n),
+    .i_apb_psel       (apb_psel),
+    .i_apb_penable    (apb_penable),
+    .i_apb_pwrite     (apb_pwrite),
+    .i_apb_paddr      (apb_paddr),
+    .i_apb_pwdata     (apb_pwdata),
+    .i_apb_pstrb      (apb_pstrb),
+    .i_apb_pprot      (apb_pprot),
+    .o_apb_pready     (apb_pready),
+    .o_apb_prdata     (apb_prdata),
+    .o_apb_pslverr    (apb_pslverr),
+    .o_irq            (irq),
+    .o_axi_arvalid    (axi_arvalid),
+    .i_axi_arready    (axi_arready),
+    .o_axi_arid       (axi_arid),
+    .o_axi_araddr     (axi_araddr),
+    .o_axi_arlen      (axi_arlen),
+    .o_axi_arsize     (axi_arsize),
+    .o_axi_arburst    (axi_arburst),
+    .o_axi_arcache    (axi_arcache),
+    .o_axi_arprot     (axi_arprot),
+    .i_axi_rvalid     (axi_rvalid),
+    .o_axi_rready     (axi_rready),
+    .i_axi_rid        (axi_rid),
+    .i_axi_rdata      (axi_rdata),
+    .i_axi_rresp      (axi_rresp),
+    .i_axi_rlast      (axi_rlast),
+    .o_axi_awvalid    (axi_awvalid),
+    .i_axi_awready    (axi_awready),
+    .o_axi_awid       (axi_awid),
+    .o_axi_awaddr     (axi_awaddr),
+    .o_axi_awlen      (axi_awlen),
+    .o_axi_awsize     (axi_awsize),
+    .o_axi_awburst    (axi_awburst),
+    .o_axi_awcache    (axi_awcache),
+    .o_axi_awprot     (axi_awprot),
+    .o_axi_wvalid     (axi_wvalid),
+    .i_axi_wready     (axi_wready),
+    .o_axi_wdata      (axi_wdata),
+    .o_axi_wstrb      (axi_wstrb),
+    .o_axi_wlast      (axi_wlast),
+    .i_axi_bvalid     (axi_bvalid),
+    .o_axi_bready     (axi_bready),
+    .i_axi_bid        (axi_bid),
+    .i_axi_bresp      (axi_bresp),
+    .o_trc_disp_valid (trc_disp_valid),
+    .o_trc_disp_job   (trc_disp_job),
+    .o_trc_disp_sc    (trc_disp_sc),
+    .o_trc_rel_valid  (trc_rel_valid),
+    .o_trc_rel_job    (trc_rel_job),
+    .o_trc_rel_sc     (trc_rel_sc)
+  );
+
+  // APB DRIVER
+  jsd_tb_apb u_apb (
+    .i_clk     (i_clk),
+    .o_rst_n   (i_rst_n),
+    .o_psel    (apb_psel),
+    .o_penable (apb_penable),
+    .o_pwrite  (apb_pwrite),
+    .o_paddr   (apb_paddr),
+    .o_pwdata  (apb_pwdata),
+    .o_pstrb   (apb_pstrb),
+    .o_pprot   (apb_pprot),
+    .i_pready  (apb_pready),
+    .i_prdata  (apb_prdata),
+    .i_pslverr (apb_pslverr)
+  );
+
+  // MEMORY
+  jsd_tb_axi_mem #(
+    .ADDR_W (ADDR_W),
+    .ID_W   (ID_W)
+  ) u_mem (
+    .i_clk     (i_clk),
+    .i_rst_n   (i_rst_n),
+    .i_arvalid (axi_arvalid),
+    .o_arready (axi_arready),
+    .i_arid    (axi_arid),
+    .i_araddr  (axi_araddr),
+    .i_arlen   (axi_arlen),
+    .o_rvalid  (axi_rvalid),
+    .i_rready  (axi_rready),
+    .o_rid     (axi_rid),
+    .o_rdata   (axi_rdata),
+    .o_rresp   (axi_rresp),
+    .o_rlast   (axi_rlast),
+    .i_awvalid (axi_awvalid),
+    .o_awready (axi_awready),
+    .i_awid    (axi_awid),
+    .i_awaddr  (axi_awaddr),
+    .i_awlen   (axi_awlen),
+    .i_wvalid  (axi_wvalid),
+    .o_wready  (axi_wready),
+    .i_wdata   (axi_wdata),
+    .i_wstrb   (axi_wstrb),
+    .i_wlast   (axi_wlast),
+    .o_bvalid  (axi_bvalid),
+    .i_bready  (axi_bready),
+    .o_bid     (axi_bid),
+    .o_bresp   (axi_bresp)
+  );
+
+  // CHECKERS
+  jsd_tb_axi_check #(
+    .ADDR_W (ADDR_W),
+    .ID_W   (ID_W)
+  ) u_axi_check (
+    .i_clk     (i_clk),
+    .i_rst_n   (i_rst_n),
+    .i_arvalid (axi_arvalid),
+    .i_arready (axi_arready),
+    .i_arid    (axi_arid),
+    .i_araddr  (axi_araddr),
+    .i_arlen   (axi_arlen),
+    .i_arsize  (axi_arsize),
+    .i_arburst (axi_arburst),
+    .i_arcache (axi_arcache),
+    .i_arprot  (axi_arprot),
+    .i_rvalid  (axi_rvalid),
+    .i_rready  (axi_rready),
+    .i_rid     (axi_rid),
+    .i_rlast   (axi_rlast),
+    .i_awvalid (axi_awvalid),
+    .i_awready (axi_awready),
+    .i_awid    (axi_awid),
+    .i_awaddr  (axi_awaddr),
+    .i_awlen   (axi_awlen),
+    .i_awsize  (axi_awsize),
+    .i_awburst (axi_awburst),
+    .i_awcache (axi_awcache),
+    .i_awprot  (axi_awprot),
+    .i_wvalid  (axi_wvalid),
+    .i_wready  (axi_wready),
+    .i_wdata   (axi_wdata),
+    .i_wstrb   (axi_wstrb),
+    .i_wlast   (axi_wlast),
+    .i_bvalid  (axi_bvalid),
+    .i_bready  (axi_bready)
+  );
+
+  jsd_tb_trace #(
+    .ADDR_W (ADDR_W)
+  ) u_trace (
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_disp_valid (trc_disp_valid),
+    .i_disp_job   (trc_disp_job),
+    .i_disp_sc    (trc_disp_sc),
+    .i_rel_valid  (trc_rel_valid),
+    .i_rel_job    (trc_rel_job),
+    .i_rel_sc     (trc_rel_sc),
+    .i_arvalid    (axi_arvalid),
+    .i_arready    (axi_arready),
+    .i_arid       (axi_arid),
+    .i_araddr     (axi_araddr),
+    .i_arlen      (axi_arlen)
+  );
+
+  // CHECK BOOKKEEPING
+  int unsigned     errors;
+  longint unsigned cycle;
+  longint unsigned timeout_cycles = 64'd2_000_000;
+  string           test_path;
+  logic            rst_prev_n;
+
+  function automatic void fail(string what);
+    errors++;
+    $error("tb: %s", what);
+  endfunction
+
+  function automatic int unsigned total_errors();
+    return errors + u_apb.errors + u_axi_check.errors + u_trace.errors
+           + mem().stray_writes;
+  endfunction
+
+  // WATCHDOG
+  always @(posedge i_clk) begin
+    cycle++;
+    if (cycle > timeout_cycles) begin
+      $display("TEST FAILED: %s, watchdog expired after %0d cycles", test_path, cycle);
+      $fatal(1, "tb: watchdog");
+    end
+  end
+
+  // RESET OUTPUTS
+  always @(posedge i_clk) begin
+    if (!i_rst_n && rst_prev_n === 1'b0) begin
+      if (apb_pready !== 1'b0) fail("PREADY not low in reset");
+      if (irq !== 1'b0) fail("o_irq not low in reset");
+      if (trc_disp_valid !== 1'b0 || trc_rel_valid !== 1'b0) fail("trace valid not low in reset");
+    end
+    if (i_rst_n && rst_prev_n === 1'b1) begin
+      if ($isunknown({irq, trc_disp_valid, trc_rel_valid})) fail("unknown irq or trace valid");
+    end
+    rst_prev_n <= i_rst_n;
+  end
+
+  // JOB RESULT CHECK
+  task automatic check_job(input int j, input logic [31:0] status);
+    job_t            job;
+    bit              killed;
+    int unsigned     mismatches;
+    int unsigned     missing;
+    longint unsigned rec_bytes;
+    job       = jobs().list[j];
+    killed    = (status & ST_KILL_MASK) != 0;
+    rec_bytes = (job.nsc == 0) ? 1 : job.o_len / job.nsc;
+    mismatches = 0;
+    missing    = 0;
+
+    if (job.bad) begin
+      if (job.disp_count != 0) fail($sformatf("bad job %0d dispatched vectors", job.seq));
+      for (longint unsigned a = job.o_lo; a < job.o_lo + job.o_len; a++) begin
+        if (mem().written.exists(a)) missing++;
+      end
+      if (missing != 0) fail($sformatf("bad job %0d wrote %0d bytes", job.seq, missing));
+      return;
+    end
+
+    if (!killed) begin
+      if (job.disp_count != job.nsc || job.rel_count != job.nsc)
+        fail($sformatf("job %0d: %0d dispatched and %0d released of %0d", job.seq,
+                       job.disp_count, job.rel_count, job.nsc));
+      if (job.h_read != ((job.h_len + 15) & ~64'd15) || job.y_read != ((job.y_len + 15) & ~64'd15))
+        fail($sformatf("job %0d read 0x%0h of H and 0x%0h of y, expected 0x%0h and 0x%0h",
+                       job.seq, job.h_read, job.y_read, job.h_len, job.y_len));
+    end
+
+    for (longint unsigned a = job.o_lo; a < job.o_lo + job.o_len; a++) begin
+      if (!mem().expect_byte.exists(a)) continue;
+      if (!mem().written.exists(a)) begin
+        if (!killed) begin
+          if (missing == 0)
+            $display("tb: job %0d first unwritten byte 0x%0h (subcarrier %0d byte %0d)",
+                     job.seq, a, (a - job.o_lo) / rec_bytes, (a - job.o_lo) % rec_bytes);
+          missing++;
+        end
+      end else if (mem().data[a] !== mem().expect_byte[a]) begin
+        if (mismatches < 8)
+          $display("tb: job %0d byte 0x%0h (subcarrier %0d byte %0d) is %02h, expected %02h",
+                   job.seq, a, (a - job.o_lo) / rec_bytes, (a - job.o_lo) % rec_bytes,
+                   mem().data[a], mem().expect_byte[a]);
+        mismatches++;
+      end
+    end
+    if (missing != 0 || mismatches != 0)
+      fail($sformatf("job %0d output: %0d bytes missing, %0d wrong", job.seq, missing,
+                     mismatches));
+  endtask
+
+  // SEQUENCER
+  initial begin
+    int              fd;
+    string           line;
+    string           cmd;
+    int              n;
+    longint unsigned a0, a1, a2, a3, a4, a5, a6, a7, a8, a9, a10;
+    logic [31:0]     rdata;
+    logic            slverr;
+    int unsigned     need_aborted;
+    int unsigned     line_no;
+    bit              ended;
+
+    need_aborted = 0;
+    line_no = 0;
+    ended = 1'b0;
+    test_path = TEST_FILE;
+    void'($value$plusargs("test=%s", test_path));
+    if (test_path.len() == 0) $fatal(1, "tb: no test file, set TEST_FILE or +test=FILE");
+    fd = $fopen(test_path, "r");
+    if (fd == 0) $fatal(1, "tb: cannot open %s", test_path);
+
+    while (!ended && $fgets(line, fd) > 0) begin
+      line_no++;
+      cmd = "";
+      n = $sscanf(line, "%s", cmd);
+      if (n < 1 || cmd.len() == 0 || cmd.getc(0) == "#") continue;
+      a0 = 0; a1 = 0; a2 = 0; a3 = 0; a4 = 0; a5 = 0; a6 = 0; a7 = 0; a8 = 0; a9 = 0; a10 = 0;
+      n = $sscanf(line, "%s %h %h %h %h %h %h %h %h %h %h %h", cmd, a0, a1, a2, a3, a4, a5, a6,
+                  a7, a8, a9, a10);
+
+      case (cmd)
+        // SETTINGS
+        "seed": u_mem.reseed(int'(a0));
+        "timeout": timeout_cycles = a0;
+        "ready_low": u_mem.ready_low_pct = int'(a0);
+        "latency": begin
+          u_mem.lat_max      = int'(a0);
+          u_mem.lat_long_pct = int'(a1);
+        end
+
+        // MEMORY IMAGE AND EXPECTATIONS
+        "m": mem().load_word(a0, a1[31:0]);
+        "region": begin
+          range_t r;
+          r.lo = a0;
+          r.hi = a0 + a1;
+          r.resp = RESP_OKAY;
+          mem().out_region.push_back(r);
+        end
+        "rderr", "wrerr": begin
+          range_t r;
+          r.lo = a0;
+          r.hi = a0 + a1;
+          r.resp = a2[1:0];
+          if (cmd == "rderr") mem().rd_err.push_back(r);
+          else mem().wr_err.push_back(r);
+        end
+        "e": begin
+          mem().expect_byte[a1] = a2[7:0];
+          mem().expect_job[a1]  = int'(a0);
+        end
+        "job": begin
+          job_t job;
+          job = '{default: 0};
+          job.seq    = int'(a0);
+          job.entry  = int'(a1);
+          job.budget = int'(a2);
+          job.nsc    = int'(a3);
+          job.h_lo   = a4;
+          job.h_len  = a5;
+          job.y_lo   = a6;
+          job.y_len  = a7;
+          job.o_lo   = a8;
+          job.o_len  = a9;
+          job.bad    = a10[0];
+          jobs().list.push_back(job);
+        end
+
+        // APB
+        "wr": begin
+          u_apb.write(a0[11:0], a1[31:0], a2[3:0], slverr);
+          if (slverr !== a3[0])
+            fail($sformatf("line %0d: write 0x%03h gave PSLVERR %0b", line_no, a0, slverr));
+        end
+        "rd": begin
+          u_apb.read(a0[11:0], rdata, slverr);
+          if ((rdata & a2[31:0]) !== (a1[31:0] & a2[31:0]) || slverr !== a3[0])
+            fail($sformatf("line %0d: read 0x%03h gave 0x%08h PSLVERR %0b, expected 0x%08h mask 0x%08h PSLVERR %0b",
+                           line_no, a0, rdata, slverr, a1, a2, a3[0]));
+        end
+        "poll": begin
+          longint unsigned start;
+          start = cycle;
+          forever begin
+            u_apb.read(a0[11:0], rdata, slverr);
+            if ((rdata & a2[31:0]) === (a1[31:0] & a2[31:0])) break;
+            if (cycle - start > a3) begin
+              fail($sformatf("line %0d: 0x%03h stayed 0x%08h for %0d cycles, waiting for 0x%08h",
+                             line_no, a0, rdata, a3, a1));
+              break;
+            end
+            u_apb.idle(8);
+          end
+        end
+        "idle": u_apb.idle(int'(a0));
+        "waitdisp": begin
+          longint unsigned start;
+          start = cycle;
+          while (u_trace.dispatched < a0 && cycle - start <= a1) u_apb.idle(1);
+          if (u_trace.dispatched < a0)
+            fail($sformatf("line %0d: %0d vectors dispatched, waited for %0d", line_no,
+                           u_trace.dispatched, a0));
+        end
+        "reset": begin
+          u_apb.reset(int'(a0), rdata, slverr);
+          if (rdata !== ID_VALUE || slverr !== 1'b0)
+            fail($sformatf("line %0d: first access after reset read ID 0x%08h PSLVERR %0b",
+                           line_no, rdata, slverr));
+          jobs().clear();
+          mem().clear_written();
+          mem().out_region.delete();
+          u_trace.dispatched = 0;
+        end
+
+        // RESULTS
+        "stat": begin
+          int j;
+          j = jobs().find_seq(int'(a0));
+          if (j < 0) begin
+            fail($sformatf("line %0d: job %0d not registered", line_no, a0));
+          end else begin
+            u_apb.read(REG_JOB_STAT + 12'(4 * jobs().list[j].entry), rdata, slverr);
+            if (rdata !== a1[31:0] && !(a2 != 0 && rdata === a2[31:0])) begin
+              fail($sformatf("line %0d: job %0d status 0x%08h, expected 0x%08h%s", line_no, a0,
+                             rdata, a1, (a2 != 0) ? $sformatf(" or 0x%08h", a2) : ""));
+            end
+            if (rdata[ST_ABORTED]) jobs().aborted_seen++;
+            check_job(j, rdata);
+          end
+        end
+        "need": need_aborted = int'(a0);
+        "cover": begin
+          string           name;
+          longint unsigned value;
+          void'($sscanf(line, "%s %s %h", cmd, name, a0));
+          case (name)
+            "inflight":    value = u_trace.max_inflight;
+            "out_rd":      value = u_mem.max_out_rd;
+            "out_wr":      value = u_mem.max_out_wr;
+            "slow_reads":  value = u_mem.rd_long_latency;
+            "id_switches": value = u_mem.rd_id_switches;
+            "rd_err":      value = u_mem.rd_err_beats;
+            "wr_err":      value = u_mem.wr_err_bursts;
+            "aborted":     value = jobs().aborted_seen;
+            "apb_waits":   value = u_apb.wait_states;
+            default: begin
+              value = 0;
+              fail($sformatf("line %0d: unknown cover point '%s'", line_no, name));
+            end
+          endcase
+          if (value < a0)
+            fail($sformatf("line %0d: cover point %s reached %0d, needs %0d", line_no, name,
+                           value, a0));
+        end
+        "util": begin
+          logic [31:0]     version;
+          logic [31:0]     lo, hi;
+          longint unsigned cycles, busy;
+          u_apb.read(12'h004, version, slverr);
+          u_apb.read(12'h034, lo, slverr);
+          u_apb.read(12'h038, hi, slverr);
+          cycles = {hi, lo};
+          u_apb.read(12'h03C, lo, slverr);
+          u_apb.read(12'h040, hi, slverr);
+          busy = {hi, lo};
+          if (cycles == 0 || version[31:24] == 0) begin
+            fail($sformatf("line %0d: no utilization window (%0d cycles, %0d engines)", line_no,
+                           cycles, version[31:24]));
+          end else begin
+            $display("tb: engine utilization %0d.%01d%% over %0d cycles, %0d engines",
+                     busy * 100 / (cycles * version[31:24]),
+                     (busy * 1000 / (cycles * version[31:24])) % 10, cycles, version[31:24]);
+            if (busy * 100 < a0 * cycles * version[31:24])
+              fail($sformatf("line %0d: engine utilization below %0d%%", line_no, a0));
+          end
+        end
+        "irq": begin
+          u_apb.idle(2);
+          if (irq !== a0[0]) fail($sformatf("line %0d: o_irq %0b, expected %0b", line_no, irq, a0[0]));
+        end
+        "end": ended = 1'b1;
+        default: fail($sformatf("line %0d: unknown command '%s'", line_no, cmd));
+      endcase
+    end
+    $fclose(fd);
+
+    // FINAL CHECKS
+    if (!ended) fail("test file has no end line");
+    u_apb.idle(16);
+    if (jobs().aborted_seen < need_aborted)
+      fail($sformatf("%0d jobs aborted, the test needs %0d", jobs().aborted_seen, need_aborted));
+    if (u_trace.inflight.size() != 0)
+      fail($sformatf("%0d dispatched vectors never left", u_trace.inflight.size()));
+    if (u_axi_check.out_wr != 0)
+      fail($sformatf("%0d write bursts without response at the end", u_axi_check.out_wr));
+
+    $display("tb: %0d cycles, %0d APB accesses (%0d wait states), %0d vectors dispatched, %0d released",
+             cycle, u_apb.accesses, u_apb.wait_states, u_trace.dispatched, u_trace.released);
+    $display("tb: max %0d vectors in flight, max latency %0d cycles (bounded budgets), %0d jobs aborted",
+             u_trace.max_inflight, u_trace.max_latency, jobs().aborted_seen);
+    $display("tb: axi max outstanding %0d reads %0d writes, %0d read beats, %0d write beats",
+             u_mem.max_out_rd, u_mem.max_out_wr, u_mem.rd_beats, u_mem.wr_beats);
+    $display("tb: axi %0d read ID switches, %0d slow reads, %0d error read beats, %0d error write bursts",
+             u_mem.rd_id_switches, u_mem.rd_long_latency, u_mem.rd_err_beats, u_mem.wr_err_bursts);
+    $display("tb: axi at the end %0d reads and %0d writes outstanding, memory holds %0d read and %0d write bursts",
+             u_axi_check.out_rd, u_axi_check.out_wr, u_mem.rd_q.size(), u_mem.aw_q.size() + u_mem.b_q.size());
+    if (total_errors() != 0) begin
+      $display("TEST FAILED: %s, %0d errors", test_path, total_errors());
+      $fatal(1, "tb: test failed");
+    end
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,168 @@
+`timescale 1ns / 1ps
+// Trace port and read-order checker against the registered jobs.
+module jsd_tb_trace
+  import jsd_tb_pkg::*;
+#(
+  parameter int unsigned ADDR_W = 40
+) (
+  input logic              i_clk,
+  input logic              i_rst_n,
+  input logic              i_disp_valid,
+  input logic [5:0]        i_disp_job,
+  input logic [15:0]       i_disp_sc,
+  input logic              i_rel_valid,
+  input logic [5:0]        i_rel_job,
+  input logic [15:0]       i_rel_sc,
+  input logic              i_arvalid,
+  input logic              i_arready,
+  input logic [3:0]        i_arid,
+  input logic [ADDR_W-1:0] i_araddr,
+  input logic [7:0]        i_arlen
+);
+
+  typedef struct {
+    int unsigned     job;      // index into the registry
+    int unsigned     sc;
+    longint unsigned cycle;
+  } vec_t;
+
+  vec_t            inflight[$];
+  int              disp_job;     // registry index of the job dispatching now
+  int              read_job[2];  // registry index of the job read now, per ID
+  longint unsigned cycle;
+  int unsigned     errors;
+  int unsigned     dispatched;
+  int unsigned     released;
+  int unsigned     max_inflight;
+  longint unsigned max_latency;
+  bit              planted;      // set by the checker's own test, which expects the faults
+
+  function automatic void fail(string what);
+    errors++;
+    if (planted) $display("trace: planted fault seen: %s", what);
+    else $error("trace: %s", what);
+  endfunction
+
+  function automatic longint unsigned round_up(longint unsigned len);
+    return (len + 15) & ~longint'(15);
+  endfunction
+
+  // Next job, at or after index from, that is not bad and has the given entry.
+  function automatic int later_job(int from, int unsigned entry);
+    for (int i = (from < 0) ? 0 : from; i < jobs().list.size(); i++) begin
+      if (!jobs().list[i].bad && jobs().list[i].entry == entry) return i;
+    end
+    return -1;
+  endfunction
+
+  function automatic void on_dispatch(int unsigned entry, int unsigned sc);
+    int j;
+    vec_t v;
+    j = -1;
+    if (disp_job >= 0 && jobs().list[disp_job].entry == entry
+        && jobs().list[disp_job].disp_count == sc
+        && sc < jobs().list[disp_job].nsc) begin
+      j = disp_job;
+    end else if (sc == 0) begin
+      j = later_job(disp_job + 1, entry);
+    end
+    if (j < 0) begin
+      fail($sformatf("dispatch of job %0d subcarrier %0d out of order", entry, sc));
+      return;
+    end
+    disp_job = j;
+    jobs().list[j].disp_count++;
+    v.job   = j;
+    v.sc    = sc;
+    v.cycle = cycle;
+    inflight.push_back(v);
+    dispatched++;
+    if (inflight.size() > max_inflight) max_inflight = inflight.size();
+  endfunction
+
+  function automatic void on_release(int unsigned entry, int unsigned sc);
+    vec_t            v;
+    longint unsigned latency;
+    int unsigned     budget;
+    if (inflight.size() == 0) begin
+      fail($sformatf("release of job %0d subcarrier %0d never dispatched", entry, sc));
+      return;
+    end
+    v = inflight.pop_front();
+    if (jobs().list[v.job].entry != entry || v.sc != sc) begin
+      fail($sformatf("release of job %0d subcarrier %0d, expected job %0d subcarrier %0d",
+                     entry, sc, jobs().list[v.job].entry, v.sc));
+      return;
+    end
+    jobs().list[v.job].rel_count++;
+    released++;
+    latency = cycle - v.cycle;
+    budget  = jobs().list[v.job].budget;
+    if (latency > jobs().list[v.job].max_latency) jobs().list[v.job].max_latency = latency;
+    if (budget != 16'hFFFF) begin
+      if (latency > max_latency) max_latency = latency;
+      if (latency > 4 * budget + 64)
+        fail($sformatf("job %0d subcarrier %0d left %0d cycles after dispatch, bound %0d",
+                       entry, sc, latency, 4 * budget + 64));
+    end
+  endfunction
+
+  // Reads of one ID follow the job order, each region from its start in
+  // whole beats. A killed job's reads may stop early.
+  function automatic void on_read(int unsigned id, longint unsigned addr, int unsigned len);
+    int              j;
+    longint unsigned lo;
+    longint unsigned size;
+    longint unsigned done;
+    j = read_job[id];
+    if (j >= 0) begin
+      lo   = (id == 0) ? jobs().list[j].h_lo : jobs().list[j].y_lo;
+      size = round_up((id == 0) ? jobs().list[j].h_len : jobs().list[j].y_len);
+      done = (id == 0) ? jobs().list[j].h_read : jobs().list[j].y_read;
+      if (done < size && addr == lo + done) begin
+        if (done + 16 * (len + 1) > size)
+          fail($sformatf("read 0x%0h len %0d runs past the region of job %0d", addr, len,
+                         jobs().list[j].entry));
+        if (id == 0) jobs().list[j].h_read += 16 * (len + 1);
+        else jobs().list[j].y_read += 16 * (len + 1);
+        return;
+      end
+    end
+    for (int i = j + 1; i < jobs().list.size(); i++) begin
+      if (jobs().list[i].bad) continue;
+      lo = (id == 0) ? jobs().list[i].h_lo : jobs().list[i].y_lo;
+      if (addr == lo) begin
+        read_job[id] = i;
+        size = round_up((id == 0) ? jobs().list[i].h_len : jobs().list[i].y_len);
+        if (16 * (len + 1) > size)
+          fail($sformatf("read 0x%0h len %0d runs past the region of job %0d", addr, len,
+                         jobs().list[i].entry));
+        if (id == 0) jobs().list[i].h_read = 16 * (len + 1);
+        else jobs().list[i].y_read = 16 * (len + 1);
+        return;
+      end
+    end
+    fail($sformatf("read ID %0d at 0x%0h is outside the order of the job regions", id, addr));
+  endfunction
+
+  function automatic void flush();
+    inflight.delete();
+    disp_job    = -1;
+    read_job[0] = -1;
+    read_job[1] = -1;
+  endfunction
+
+  initial flush();
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      flush();
+    end else begin
+      if (i_disp_valid) on_dispatch(i_disp_job, i_disp_sc);
+      if (i_rel_valid) on_release(i_rel_job, i_rel_sc);
+      if (i_arvalid && i_arready && i_arid <= 1) on_read(i_arid, longint'(i_araddr), i_arlen);
+    end
+    cycle++;
+  end
+
+endmodule
