@@ -256,4 +256,13 @@ module jsd_pen
       i_upd_valid |-> DIAG_W'(i_upd_rank_i) + DIAG_W'(i_upd_rank_q)
                       == level_r[{i_upd_ctx, i_upd_level}].diag);
 
+  a_alive_on_grid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_upd_valid |-> (upd_alive & ~grid_mask(
+      upd_diag, upd_code
+  )) == '0);
+
+  a_visit_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_upd_valid |-> i_upd_rank_q >= level_r[{i_upd_ctx, i_upd_level}].cursor);
+
 endmodule
