@@ -105,8 +105,9 @@ with gaps. Beat m carries levels 2m+1 in ``level[0]`` and 2m+2 in
 code in level order). Rows at or beyond nt are zero. The header is repeated
 on every beat. The bus has no ready: an engine always takes a beat for a
 context that requests. The context drops its request in the cycle after
-the first beat arrives and raises it again when its result has been
-captured.
+the first beat arrives and raises it again when its search has ended. A
+context whose result buffer is still draining holds its result until the
+buffer is free.
 
 Result bus
 ----------
