@@ -42,6 +42,19 @@ module jsd_csr
   localparam int unsigned COUNT_W = 64;
   localparam logic [IDX_W-1:0] RING_SPAN = IDX_W'(RING_DEPTH);
   localparam logic [3:0] ENGINES_LOG2 = 4'($clog2(ENGINES));
+
+  // ADDRESS MAP AND FIELDS
+  localparam int unsigned WORD_LSB = 2;
+  localparam int unsigned DESC_LSB = $clog2(DESC_W / 8);  // first entry bit in the ring window
+  localparam int unsigned RING_LSB = DESC_LSB + JOB_W;
+  localparam int unsigned STAT_LSB = WORD_LSB + JOB_W;  // one status word per entry
+  localparam int unsigned IRQ_W = IRQ_SINGULAR + 1;
+  localparam int unsigned CTRL_ENABLE = 0;
+  localparam int unsigned STATUS_BUSY = 0;
+  localparam int unsigned STATUS_FULL = 1;
+  localparam int unsigned ABORT_GO = 0;
+  localparam int unsigned PERF_EN = 0;
+  localparam int unsigned PERF_CLEAR = 1;
 `ifdef JSD_STREAM
   localparam logic BUILD_STREAM = 1'b1;
 `else
@@ -76,7 +89,7 @@ module jsd_csr
 
   always_ff @(posedge i_clk) begin
     if (i_apb_psel && !i_apb_penable) begin
-      addr_r     <= {i_apb_paddr[APB_ADDR_W-1:2], 2'b00};
+      addr_r     <= {i_apb_paddr[APB_ADDR_W-1:WORD_LSB], WORD_LSB'(0)};
       write_r    <= i_apb_pwrite;
       whole_r    <= &i_apb_pstrb;
       prod_new_r <= i_apb_pwdata[IDX_W-1:0];
@@ -85,10 +98,10 @@ module jsd_csr
 
   assign apb_access = i_rst_n && i_apb_psel && i_apb_penable;
   assign word_addr  = addr_r;
-  assign win_sel    = addr_r[11] == REG_RING[11];
-  assign stat_sel   = addr_r[11:8] == REG_JOB_STAT[11:8];
+  assign win_sel    = addr_r[APB_ADDR_W-1:RING_LSB] == REG_RING[APB_ADDR_W-1:RING_LSB];
+  assign stat_sel   = addr_r[APB_ADDR_W-1:STAT_LSB] == REG_JOB_STAT[APB_ADDR_W-1:STAT_LSB];
   assign reg_sel    = !win_sel && !stat_sel;
-  assign stat_entry = addr_r[7:2];
+  assign stat_entry = addr_r[STAT_LSB-1:WORD_LSB];
   assign apb_done   = apb_access && (!win_sel || win_done);
   assign wr_done    = apb_done && write_r;
   assign rd_done    = apb_done && !write_r;
@@ -135,8 +148,8 @@ module jsd_csr
       .i_rst_n       (i_rst_n),
       .i_win_req     (apb_access && win_sel),
       .i_win_write   (write_r),
-      .i_win_entry   (addr_r[10:5]),
-      .i_win_word    (addr_r[4:2]),
+      .i_win_entry   (addr_r[RING_LSB-1:DESC_LSB]),
+      .i_win_word    (addr_r[DESC_LSB-1:WORD_LSB]),
       .i_win_wdata   (i_apb_pwdata),
       .i_win_strb    (i_apb_pstrb),
       .o_win_done    (win_done),
@@ -156,7 +169,8 @@ module jsd_csr
   logic                  abort_write;
   logic                  launch_fire;
 
-  assign abort_write = wr_done && reg_sel && word_addr == REG_ABORT && wr_whole && i_apb_pwdata[0];
+  assign abort_write = wr_done && reg_sel && word_addr == REG_ABORT && wr_whole
+      && i_apb_pwdata[ABORT_GO];
   assign launch_fire = o_launch_valid && i_launch_ready;
 
   always_comb begin
@@ -263,17 +277,17 @@ module jsd_csr
   end
 
   // INTERRUPTS
-  logic [2:0] irq_status_r;
-  logic [2:0] irq_enable_r;
-  logic [2:0] irq_set;
-  logic [2:0] irq_clear;
-  logic       irq_r;
+  logic [IRQ_W-1:0] irq_status_r;
+  logic [IRQ_W-1:0] irq_enable_r;
+  logic [IRQ_W-1:0] irq_set;
+  logic [IRQ_W-1:0] irq_clear;
+  logic             irq_r;
 
   assign irq_set[IRQ_DONE] = retire_fire && irq_req_r[retire_entry];
   assign irq_set[IRQ_ERROR] = retire_fire && retire_killed;
   assign irq_set[IRQ_SINGULAR] = retire_fire && retire_word[STAT_SINGULAR];
   assign irq_clear = wr_done && reg_sel && word_addr == REG_IRQ_STATUS && wr_whole
-      ? i_apb_pwdata[2:0] : 3'd0;
+      ? i_apb_pwdata[IRQ_W-1:0] : '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -283,7 +297,7 @@ module jsd_csr
     end else begin
       irq_status_r <= (irq_status_r & ~irq_clear) | irq_set;
       if (wr_done && reg_sel && word_addr == REG_IRQ_ENABLE && wr_whole) begin
-        irq_enable_r <= i_apb_pwdata[2:0];
+        irq_enable_r <= i_apb_pwdata[IRQ_W-1:0];
       end
       irq_r <= |(irq_status_r & irq_enable_r);
     end
@@ -295,7 +309,8 @@ module jsd_csr
   logic perf_en_r;
   logic perf_clear;
 
-  assign perf_clear = wr_done && reg_sel && word_addr == REG_PERF_CTRL && wr_whole && i_apb_pwdata[1];
+  assign perf_clear = wr_done && reg_sel && word_addr == REG_PERF_CTRL && wr_whole
+      && i_apb_pwdata[PERF_CLEAR];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -303,10 +318,10 @@ module jsd_csr
       perf_en_r <= 1'b0;
     end else begin
       if (wr_done && reg_sel && word_addr == REG_CTRL && wr_whole) begin
-        enable_r <= i_apb_pwdata[0];
+        enable_r <= i_apb_pwdata[CTRL_ENABLE];
       end
       if (wr_done && reg_sel && word_addr == REG_PERF_CTRL && wr_whole) begin
-        perf_en_r <= i_apb_pwdata[0];
+        perf_en_r <= i_apb_pwdata[PERF_EN];
       end
     end
   end
@@ -356,9 +371,11 @@ module jsd_csr
 
   always_comb begin
     stat_word = '0;
-    if (stat_flags[0]) begin
+    stat_word[STAT_BUS_ERR:STAT_DONE] = stat_flags;
+    if (stat_word[STAT_DONE]) begin
       stat_word[JOB_W-1:0] = stat_entry;
-      stat_word[STAT_BUS_ERR:STAT_DONE] = stat_flags;
+    end else begin
+      stat_word = '0;
     end
   end
 
@@ -368,15 +385,18 @@ module jsd_csr
     case (word_addr)
       REG_ID:         reg_rdata = ID_VALUE;
       REG_VERSION:    reg_rdata = VERSION_WORD;
-      REG_CTRL:       reg_rdata = {31'd0, enable_r};
-      REG_STATUS:     reg_rdata = {30'd0, rung_count == RING_SPAN, rung_count != '0};
+      REG_CTRL:       reg_rdata[CTRL_ENABLE] = enable_r;
+      REG_STATUS: begin
+        reg_rdata[STATUS_BUSY] = rung_count != '0;
+        reg_rdata[STATUS_FULL] = rung_count == RING_SPAN;
+      end
       REG_PROD_IDX:   reg_rdata = 32'(prod_r);
       REG_CONS_IDX:   reg_rdata = 32'(cons_r);
       REG_ABORT:      reg_rdata = '0;
       REG_LAST_STAT:  reg_rdata = last_stat_r;
       REG_IRQ_STATUS: reg_rdata = 32'(irq_status_r);
       REG_IRQ_ENABLE: reg_rdata = 32'(irq_enable_r);
-      REG_PERF_CTRL:  reg_rdata = {31'd0, perf_en_r};
+      REG_PERF_CTRL:  reg_rdata[PERF_EN] = perf_en_r;
       REG_CYCLES_LO:  reg_rdata = cycles_r[31:0];
       REG_CYCLES_HI:  reg_rdata = cycles_hi_r;
       REG_BUSY_LO:    reg_rdata = busy_r[31:0];
@@ -404,6 +424,11 @@ module jsd_csr
   end
 
   assign o_apb_pready = apb_done;
+
+  // UNUSED
+  logic unused;
+
+  assign unused = ^{i_apb_paddr[1:0], i_retire_job, launch_idx};
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -179,7 +179,11 @@ module jsd_csr_ring
   assign groups    = quot_r + NSC_W'(rem_r != '0);
 
   always_ff @(posedge i_clk) begin
-    if (state_r == L_FETCH) begin
+    if (!i_rst_n) begin
+      quot_r <= '0;
+      rem_r  <= '0;
+      step_r <= '0;
+    end else if (state_r == L_FETCH) begin
       quot_r <= desc_in.nsc;
       rem_r  <= '0;
       step_r <= '0;

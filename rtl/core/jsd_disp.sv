@@ -56,6 +56,13 @@ module jsd_disp
   localparam int unsigned DEADLINE_SLACK = 64;
   localparam int unsigned R_TRI = NT_MAX * (NT_MAX + 1) / 2;
 
+  // RELEASE COSTS
+  localparam int unsigned COST_END = 4;  // end marker, 4/3 cycle
+  localparam int unsigned COST_KILLED = 3;  // one release cycle
+  localparam int unsigned COST_CHUNK = 4;  // 4/3 cycle per output chunk
+  localparam int unsigned COST_ROW = 6;  // two cycles per row on the row port
+  localparam int unsigned HARD_HEAD_BYTES = 4;  // metric and exponent of a hard record
+
   // The head's own search end plus its largest record must fit its deadline.
   if (LOAD_DRAIN_CYCLES + 12 > DEADLINE_SLACK) begin : g_overhead_check
     $error("jsd_disp: LOAD_DRAIN_CYCLES leaves no room for the output of a record");
@@ -110,22 +117,22 @@ module jsd_disp
     logic [6:0] bytes;
     logic [2:0] chunks;
     if (eoj) begin
-      return COST_W'(4);
+      return COST_W'(COST_END);
     end
     if (killed) begin
-      return COST_W'(3);
+      return COST_W'(COST_KILLED);
     end
     if (out_hard) begin
-      bytes  = 7'd4 + ((7'(nt) + 7'd1) >> 1 << 2);
-      chunks = 3'((bytes + 7'd15) >> 4);
-      return chunks == 3'd1 ? COST_W'(6) : COST_W'(8);
+      bytes  = 7'(HARD_HEAD_BYTES) + ((7'(nt) + 7'd1) >> 1 << 2);
+      chunks = 3'((bytes + 7'(CHUNK_BYTES - 1)) >> $clog2(CHUNK_BYTES));
+      return chunks == 3'd1 ? COST_W'(COST_ROW) : COST_W'(chunks) * COST_W'(COST_CHUNK);
     end
     bytes = '0;
     for (int s = 0; s < NT_MAX; s++) begin
       bytes = bytes + {3'b000, qam[s], 1'b0};
     end
-    chunks = 3'((bytes + 7'd15) >> 4);
-    return COST_W'(chunks) * COST_W'(6);
+    chunks = 3'((bytes + 7'(CHUNK_BYTES - 1)) >> $clog2(CHUNK_BYTES));
+    return COST_W'(chunks) * COST_W'(COST_ROW);
   endfunction
 
   function automatic prep_t prep_of(logic [BUDGET_W-1:0] budget, logic [NT_W-1:0] nt,

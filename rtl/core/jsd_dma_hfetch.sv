@@ -3,7 +3,7 @@ module jsd_dma_hfetch
   import jsd_pkg::*;
   import jsd_dma_pkg::*;
 #(
-    parameter int unsigned SHARE = 128,  // read buffer beats of the H stream
+    parameter int unsigned SHARE = 128,  // read buffer beats for H
     parameter int unsigned CMD_DEPTH = 32,
     parameter int unsigned SLOT_DEPTH = 64
 ) (
@@ -51,12 +51,12 @@ module jsd_dma_hfetch
   logic [   NSC_W-1:0] sc_start_r;
   logic [ WORDS_W-1:0] alloc_words_r;
   logic [ WORDS_W-1:0] alloc_words_nxt;
-  logic [HBEATS_W-1:0] alloc_beats_r;  // beats that hold a word of a granted group
+  logic [HBEATS_W-1:0] alloc_beats_r;  // beats of granted groups
   logic [HBEATS_W-1:0] issued_r;
   logic [  ADDR_W-1:0] addr_r;
   logic [CREDIT_W-1:0] credits_r;
   logic                dead;
-  logic                stop;  // killed or bad, nothing more is read
+  logic                stop;  // killed or bad job
 
   assign dead = i_dead[i_job.job];
   assign stop = dead || i_job.bad;
@@ -70,7 +70,7 @@ module jsd_dma_hfetch
   logic                        slot_push;
   jsd_dma_slot_t               slot_in;
   logic                        slot_room;
-  logic                        alloc_end;  // early end of allocation, pushes a marker
+  logic                        alloc_end;  // early end, pushes marker
 
   assign sc_left         = i_job.params.nsc - sc_start_r;
   assign last_group      = sc_left <= NSC_W'(i_job.params.reuse);
@@ -117,21 +117,21 @@ module jsd_dma_hfetch
   );
 
   // BURST SIZE
-  logic [HBEATS_W-1:0] avail;
-  logic [         8:0] to_page;
-  logic [ BEATS_W-1:0] beats;
-  logic                whole;  // the burst cannot grow any more
-  logic                short_ok;
-  logic                cmd_room;
-  logic                req_fire;
-  logic                issue_end;
+  logic [    HBEATS_W-1:0] avail;
+  logic [PAGE_COUNT_W-1:0] to_page;
+  logic [     BEATS_W-1:0] beats;
+  logic                    whole;  // burst at full size
+  logic                    short_ok;
+  logic                    cmd_room;
+  logic                    req_fire;
+  logic                    issue_end;
 
   assign avail   = alloc_beats_r - issued_r;
-  assign to_page = 9'd256 - 9'(addr_r[11:4]);
+  assign to_page = PAGE_COUNT_W'(PAGE_BEATS) - PAGE_COUNT_W'(addr_r[PAGE_W-1:BEAT_OFFSET_W]);
 
   always_comb begin
     beats = BEATS_W'(BURST_MAX);
-    if (to_page < 9'(beats)) begin
+    if (to_page < PAGE_COUNT_W'(beats)) begin
       beats = BEATS_W'(to_page);
     end
     if (avail < HBEATS_W'(beats)) begin
@@ -142,7 +142,7 @@ module jsd_dma_hfetch
   // A short burst waits while groups are still being granted, so that the
   // bursts stay long. It goes out once allocation is over or has stalled with
   // no H read in flight, which keeps a full slot store from deadlocking.
-  assign whole = beats == BEATS_W'(BURST_MAX) || 9'(beats) == to_page;
+  assign whole = beats == BEATS_W'(BURST_MAX) || PAGE_COUNT_W'(beats) == to_page;
   assign short_ok = alloc_done_r || (i_idle && !alloc_fire);
 
   assign o_req_valid = active_r && !issue_done_r && !stop && avail != '0 && cmd_room
@@ -244,7 +244,8 @@ module jsd_dma_hfetch
 
   a_burst_in_page :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_req_valid |-> 13'(o_req_addr[11:0]) + {4'd0, o_req_beats, 4'd0} <= 13'h1000);
+      o_req_valid |-> (PAGE_W + 1)'(o_req_addr[PAGE_W-1:0])
+          + (PAGE_W + 1)'({o_req_beats, BEAT_OFFSET_W'(0)}) <= (PAGE_W + 1)'(PAGE_BYTES));
 
   a_burst_length :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

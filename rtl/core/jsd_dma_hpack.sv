@@ -293,7 +293,7 @@ module jsd_dma_hpack
   // UNUSED
   logic unused;
 
-  assign unused = ^{yslot_room, i_job};
+  assign unused = ^{yslot_room, i_job, i_cmd.job, i_slot.job};
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -9,6 +9,13 @@ package jsd_dma_pkg;
   localparam int unsigned BEAT_ADDR_W = ADDR_W - 4;
   localparam int unsigned WORDS_PER_BEAT = AXI_DATA_W / WORD_W;
 
+  // AXI PAGE
+  localparam int unsigned BEAT_OFFSET_W = $clog2(AXI_STRB_W);  // byte address bits in a beat
+  localparam int unsigned PAGE_BYTES = 4096;  // no burst crosses this boundary
+  localparam int unsigned PAGE_W = $clog2(PAGE_BYTES);
+  localparam int unsigned PAGE_BEATS = PAGE_BYTES / AXI_STRB_W;
+  localparam int unsigned PAGE_COUNT_W = $clog2(PAGE_BEATS + 1);
+
   // READ BURST IN ISSUE ORDER, OR THE END OF A JOB
   typedef struct packed {
     logic [JOB_W-1:0]   job;

@@ -171,7 +171,7 @@ module jsd_dma_rd
   // UNUSED
   logic unused;
 
-  assign unused = ^{job_count, i_axi_rresp[0]};
+  assign unused = ^{job_count, i_axi_rresp[0], i_axi_rid, job_valid, job_room};
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -202,7 +202,8 @@ module jsd_dma_rd
 
   a_no_4k_cross :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_axi_arvalid |-> 13'(o_axi_araddr[11:0]) + 13'({o_axi_arlen[3:0], 4'd0}) < 13'h1000);
+      o_axi_arvalid |-> (PAGE_W + 1)'(o_axi_araddr[PAGE_W-1:0])
+          + (PAGE_W + 1)'({o_axi_arlen[3:0], BEAT_OFFSET_W'(0)}) < (PAGE_W + 1)'(PAGE_BYTES));
 
   a_quiet_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_axi_arvalid && !o_axi_rready);

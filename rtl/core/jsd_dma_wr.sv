@@ -50,7 +50,8 @@ module jsd_dma_wr
 );
 
   localparam int unsigned OUT_W = $clog2(OUTSTANDING_MAX + 1);
-  localparam logic [7:0] PAGE_LAST_BEAT = 8'hFF;
+  localparam int unsigned PAGE_BEAT_W = PAGE_W - BEAT_OFFSET_W;
+  localparam logic [PAGE_BEAT_W-1:0] PAGE_LAST_BEAT = PAGE_BEAT_W'(PAGE_BEATS - 1);
 
   // CHUNK PLACEMENT
   logic                        fresh_r;  // next chunk starts the job's region
@@ -130,7 +131,7 @@ module jsd_dma_wr
 
   assign burst_beats = bcount_r + BEATS_W'(beat_push);
   assign cut = chunk_fire && (i_chunk.eoj || (beat_push
-      && (burst_beats == BEATS_W'(BURST_MAX) || beat_addr[7:0] == PAGE_LAST_BEAT)));
+      && (burst_beats == BEATS_W'(BURST_MAX) || beat_addr[PAGE_BEAT_W-1:0] == PAGE_LAST_BEAT)));
 
   always_comb begin
     aw_in       = '0;
@@ -411,7 +412,7 @@ module jsd_dma_wr
   logic unused;
 
   assign unused = ^{wdata_count, aw_count, wlen_count, resp_count, i_job, i_chunk.killed, i_chunk.bad,
-                    i_chunk.vec_last, i_axi_bresp[0], i_axi_bid, awcur_r.burst};
+                    i_chunk.vec_last, i_chunk.job, i_axi_bresp[0], i_axi_bid, awcur_r.burst};
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -430,7 +431,8 @@ module jsd_dma_wr
 
   a_no_4k_cross :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_axi_awvalid |-> 13'(o_axi_awaddr[11:0]) + 13'({o_axi_awlen[3:0], 4'd0}) < 13'h1000);
+      o_axi_awvalid |-> (PAGE_W + 1)'(o_axi_awaddr[PAGE_W-1:0])
+          + (PAGE_W + 1)'({o_axi_awlen[3:0], BEAT_OFFSET_W'(0)}) < (PAGE_W + 1)'(PAGE_BYTES));
 
   a_burst_length :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -48,17 +48,17 @@ module jsd_dma_yfetch
   assign words     = WORDS_W'(i_job.params.nsc) * WORDS_W'(rec_words);
 
   // BURST SIZE
-  logic [        8:0] to_page;
-  logic [BEATS_W-1:0] beats;
-  logic               cmd_room;
-  logic               req_fire;
-  logic               issue_end;
+  logic [PAGE_COUNT_W-1:0] to_page;
+  logic [     BEATS_W-1:0] beats;
+  logic                    cmd_room;
+  logic                    req_fire;
+  logic                    issue_end;
 
-  assign to_page = 9'd256 - 9'(addr_r[11:4]);
+  assign to_page = PAGE_COUNT_W'(PAGE_BEATS) - PAGE_COUNT_W'(addr_r[PAGE_W-1:BEAT_OFFSET_W]);
 
   always_comb begin
     beats = BEATS_W'(BURST_MAX);
-    if (to_page < 9'(beats)) begin
+    if (to_page < PAGE_COUNT_W'(beats)) begin
       beats = BEATS_W'(to_page);
     end
     if (left_r < YBEATS_W'(beats)) begin
@@ -140,7 +140,8 @@ module jsd_dma_yfetch
 `ifndef SYNTHESIS
   a_burst_in_page :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_req_valid |-> 13'(o_req_addr[11:0]) + {4'd0, o_req_beats, 4'd0} <= 13'h1000);
+      o_req_valid |-> (PAGE_W + 1)'(o_req_addr[PAGE_W-1:0])
+          + (PAGE_W + 1)'({o_req_beats, BEAT_OFFSET_W'(0)}) <= (PAGE_W + 1)'(PAGE_BYTES));
 
   a_burst_length :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -241,7 +241,7 @@ module jsd_dma_ypack
   // UNUSED
   logic unused;
 
-  assign unused = ^{i_job};
+  assign unused = ^{i_job, i_cmd.job, i_slot.job, i_slot.last_group};
 
   // ASSERTIONS
 `ifndef SYNTHESIS

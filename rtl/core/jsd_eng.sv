@@ -22,6 +22,8 @@ module jsd_eng
   localparam int unsigned STACK_LANES = NT_MAX - 1;
   localparam int unsigned STACK_W = STACK_LANES * 2 * PSUM_W;
   localparam int unsigned STACK_ADDR_W = CTX_W + LEVEL_W;
+  localparam int unsigned R_STAGE_ROWS = NT_MAX - 2;  // rows that a later beat still needs
+  localparam int unsigned R_WORD_ROWS = NT_MAX - 1;
 
   typedef enum logic [2:0] {
     CTX_FREE   = 3'd0,
@@ -32,6 +34,7 @@ module jsd_eng
   } ctx_state_e;
 
   typedef logic signed [WIDE_W-1:0] wide_t;
+  typedef jsd_rval_t [1:0][R_WORD_ROWS-1:0] r_word_t;  // [odd column][row] above the diagonal
 
   // ARITHMETIC HELPERS
 
@@ -70,7 +73,7 @@ module jsd_eng
   jsd_recip_t [NUM_CTX-1:0][NT_MAX-1:0] recip_r;
   jsd_yval_t [NUM_CTX-1:0][NT_MAX-1:0] ybar_r;
   logic [NUM_CTX-1:0][NT_MAX-1:0][METRIC_W-1:0] diag_span_r;  // c (L-1)
-  jsd_rval_t [NUM_CTX-1:0][NT_MAX-1:0][NT_MAX-1:0] r_r;  // [row][column]
+  logic [NUM_CTX-1:0][NT_MAX-1:0][R_W-1:0] diag_r;  // real diagonal of R
 
   // ISSUE ROTATION
   logic [CTX_W-1:0] issue_ctx_r;
@@ -92,6 +95,14 @@ module jsd_eng
   assign load_ctx  = i_load.ctx;
   assign load_done = load_hit && i_load.last;
 
+  logic [1:0][R_W-1:0] load_diag;
+
+  always_comb begin
+    for (int unsigned h = 0; h < 2; h++) begin
+      load_diag[h] = i_load.level[h].r[{i_load.pair, 1'(h)}].re;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (load_hit) begin
       if (i_load.first) begin
@@ -101,28 +112,22 @@ module jsd_eng
         code_r[load_ctx][{i_load.pair, 1'(h)}] <= i_load.level[h].qam;
         recip_r[load_ctx][{i_load.pair, 1'(h)}] <= i_load.level[h].recip;
         ybar_r[load_ctx][{i_load.pair, 1'(h)}] <= i_load.level[h].ybar;
-        diag_span_r[load_ctx][{
-          i_load.pair, 1'(h)
-        }] <= ({6'd0, i_load.level[h].r[{i_load.pair, 1'(h)}].re} << i_load.level[h].qam) -
-            {6'd0, i_load.level[h].r[{i_load.pair, 1'(h)}].re};
+        diag_r[load_ctx][{i_load.pair, 1'(h)}] <= load_diag[h];
+        diag_span_r[load_ctx][{i_load.pair, 1'(h)}] <=
+            ({{(METRIC_W - R_W){1'b0}}, load_diag[h]} << i_load.level[h].qam) -
+            {{(METRIC_W - R_W){1'b0}}, load_diag[h]};
       end
     end
   end
 
-  // Only the upper triangle of R is kept.
-  for (genvar c = 0; c < NUM_CTX; c++) begin : g_r_ctx
-    for (genvar row = 0; row < NT_MAX; row++) begin : g_r_row
-      for (genvar col = 0; col < NT_MAX; col++) begin : g_r_col
-        if (col >= row) begin : g_kept
-          always_ff @(posedge i_clk) begin
-            if (load_hit && load_ctx == CTX_W'(c) && i_load.pair == 2'(row / 2)) begin
-              r_r[c][row][col] <= i_load.level[row%2].r[col];
-            end
-          end
-        end else begin : g_zero
-          assign r_r[c][row][col] = '0;
-        end
-      end
+  // KILL REGISTER
+  logic [RING_DEPTH-1:0] killed_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      killed_r <= '0;
+    end else begin
+      killed_r <= i_killed;
     end
   end
 
@@ -156,7 +161,7 @@ module jsd_eng
         s1_level = LEVEL_W'(k);
       end
     end
-    s1_killed = i_killed[hdr_r[s1_ctx].job];
+    s1_killed = killed_r[hdr_r[s1_ctx].job];
     s1_spent = !hdr_r[s1_ctx].unbounded && visits_r[s1_ctx] >= hdr_r[s1_ctx].budget;
     s1_root = s1_state == CTX_ROOT && !s1_killed;
     s1_visit = s1_state == CTX_SEARCH && !s1_killed && s1_left != '0 && !s1_spent;
@@ -181,7 +186,7 @@ module jsd_eng
     logic              above_low;
     logic              above_high;
     logic  [      2:0] at_least;  // u against 2c p for p one below, at and above the estimate
-    diag = wide_t'(r_r[s1_ctx][s1_level][s1_level].re);
+    diag = wide_t'($signed(diag_r[s1_ctx][s1_level]));
     top  = (PAM_W + 2)'((1 << code_r[s1_ctx][s1_level]) - 1);
     for (int unsigned d = 0; d < 2; d++) begin
       u = slice_u_r[s1_ctx][d];
@@ -212,6 +217,61 @@ module jsd_eng
       s1_rank = {pen_rank_i, pen_rank_q};
     end
   end
+
+  // OFF-DIAGONAL R
+
+  // The load bus brings R by rows and a visit reads one column, and the RAM
+  // has no write mask. One word therefore holds the column pair 2q and 2q+1,
+  // which the beat of pair q completes, so every beat is exactly one write.
+  // Rows of the earlier beats that a later column pair needs are staged in
+  // flops, which works because the beats of one vector are not interleaved
+  // with those of another context.
+  jsd_rval_t [R_STAGE_ROWS-1:0][NT_MAX-1:0] r_stage_r;  // [row][column]
+  r_word_t                                  r_wr_data;
+  r_word_t                                  r_rd_data;
+  logic                                     s1_r_rd;
+
+  for (genvar row = 0; row < R_STAGE_ROWS; row++) begin : g_stage_row
+    for (genvar col = 0; col < NT_MAX; col++) begin : g_stage_col
+      if (col >= (row / 2) * 2 + 2) begin : g_kept
+        always_ff @(posedge i_clk) begin
+          if (load_hit && i_load.pair == 2'(row / 2)) begin
+            r_stage_r[row][col] <= i_load.level[row%2].r[col];
+          end
+        end
+      end else begin : g_unused
+        assign r_stage_r[row][col] = '0;
+      end
+    end
+  end
+
+  always_comb begin
+    r_wr_data = '0;
+    for (int unsigned h = 0; h < 2; h++) begin
+      for (int unsigned row = 0; row < R_STAGE_ROWS; row++) begin
+        if (row < 2 * int'(i_load.pair)) begin
+          r_wr_data[h][row] = r_stage_r[row][{i_load.pair, 1'(h)}];
+        end
+      end
+    end
+    r_wr_data[1][{i_load.pair, 1'b0}] = i_load.level[0].r[{i_load.pair, 1'b1}];
+  end
+
+  assign s1_r_rd = s1_visit || s1_root;
+
+  jsd_ram_2p #(
+      .DEPTH(NUM_CTX * NT_MAX / 2),
+      .WIDTH($bits(r_word_t))
+  ) u_r (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_rd_en  (s1_r_rd),
+      .i_rd_addr({s1_ctx, s1_level[LEVEL_W-1:1]}),
+      .o_rd_data(r_rd_data),
+      .i_wr_en  (load_hit),
+      .i_wr_addr({load_ctx, i_load.pair}),
+      .i_wr_data(r_wr_data)
+  );
 
   // STACK OF PARTIAL SUMS
   logic                    stack_wr_en;
@@ -245,7 +305,8 @@ module jsd_eng
   logic      [        1:0][PAM_W-1:0] s2_pair_r;
   logic      [        1:0][PAM_W-1:0] s2_rank_r;
   logic      [        1:0]            s2_up_r;
-  jsd_rval_t [ NT_MAX-1:0]            s2_column_r;  // R above and at the diagonal of the level
+  logic      [    R_W-1:0]            s2_diag_r;
+  jsd_rval_t [ NT_MAX-1:0]            s2_column;  // R above and at the diagonal of the level
   logic      [  QAM_W-1:0]            s2_code_r;
   logic                               s2_top_r;  // level nt reads ybar
 
@@ -268,8 +329,17 @@ module jsd_eng
     s2_up_r    <= s1_up;
     s2_code_r  <= code_r[s1_ctx][s1_level];
     s2_top_r   <= NT_W'(s1_level) == hdr_r[s1_ctx].nt - 1'b1;
+    s2_diag_r  <= diag_r[s1_ctx][s1_level];
+  end
+
+  always_comb begin
+    s2_column = '0;
     for (int unsigned l = 0; l < NT_MAX; l++) begin
-      s2_column_r[l] <= r_r[s1_ctx][l][s1_level];
+      if (LEVEL_W'(l) == s2_level_r) begin
+        s2_column[l].re = s2_diag_r;
+      end else if (l < R_WORD_ROWS && LEVEL_W'(l) < s2_level_r) begin
+        s2_column[l] = r_rd_data[s2_level_r[0]][l];
+      end
     end
   end
 
@@ -318,7 +388,7 @@ module jsd_eng
       .i_s2_level     (s2_level_r),
       .i_s2_pair      (s2_pair_r),
       .i_s2_code      (s2_code_r),
-      .i_s2_column    (s2_column_r),
+      .i_s2_column    (s2_column),
       .i_s2_ybar      (ybar_r[s2_ctx_r]),
       .i_s2_stack     (stack_rd_data),
       .i_s3_child     (s3_child),
@@ -597,5 +667,56 @@ module jsd_eng
   a_fresh_at_rank_zero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (s4_visit_r && s4_fresh_r) |-> s4_rank_r == '0);
+
+  // Rows at or past nt are don't-care on the load bus.
+  logic [NT_W-1:0] load_nt;
+
+  assign load_nt = i_load.first ? i_load.hdr.nt : hdr_r[load_ctx].nt;
+
+  for (genvar h = 0; h < 2; h++) begin : g_diag_sign
+    a_diag_not_negative :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (load_hit && NT_W'({i_load.pair, 1'(h)}) < load_nt) |-> !load_diag[h][R_W-1]);
+  end
+
+  for (genvar c = 0; c < NUM_CTX; c++) begin : g_req_drop
+    a_req_drops_after_first_beat :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (load_hit && i_load.first && load_ctx == CTX_W'(c)) |=> !o_ctx_req[c]);
+  end
+
+  // The staged rows and the one write per beat rely on the beats of a
+  // vector arriving in pair order with no other context in between.
+  logic             load_open_r;
+  logic [CTX_W-1:0] load_open_ctx_r;
+  logic [      1:0] load_open_pair_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      load_open_r <= 1'b0;
+    end else if (load_hit) begin
+      load_open_r <= !i_load.last;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (load_hit) begin
+      load_open_ctx_r  <= load_ctx;
+      load_open_pair_r <= i_load.pair;
+    end
+  end
+
+  a_load_first_pair_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (load_hit && i_load.first) |-> i_load.pair == '0 && !load_open_r);
+
+  a_load_beats_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (load_hit && !i_load.first) |-> load_open_r && load_ctx == load_open_ctx_r
+      && i_load.pair == load_open_pair_r + 1'b1);
+
+  a_r_read_not_loading :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (s1_r_rd && load_hit) |-> load_ctx != s1_ctx);
 
 endmodule

@@ -265,4 +265,41 @@ module jsd_pen
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_upd_valid |-> i_upd_rank_q >= level_r[{i_upd_ctx, i_upd_level}].cursor);
 
+  // Removed pairs are tracked apart from the alive masks, so a cleared bit
+  // that came back on the same diagonal would be seen.
+  logic [ENTRIES-1:0][PAM_MAX-1:0] removed_r;
+  logic                            sel_left;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      removed_r <= '0;
+    end else begin
+      for (int unsigned e = 0; e < ENTRIES; e++) begin
+        if (upd_hit[e]) begin
+          if (upd_rest == '0) begin
+            removed_r[e] <= '0;
+          end else if (i_upd_remove) begin
+            removed_r[e][i_upd_rank_i] <= 1'b1;
+          end
+        end
+        if (i_enter_valid && e == int'({i_enter_ctx, i_enter_level})) begin
+          removed_r[e] <= '0;
+        end
+      end
+    end
+  end
+
+  assign sel_left = left_r[{i_sel_ctx, i_sel_level}];
+
+  a_removed_not_returned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (sel_left && o_sel_found) |-> !removed_r[{i_sel_ctx, i_sel_level}][sel_rank_i]);
+
+  for (genvar e = 0; e < ENTRIES; e++) begin : g_next_diag
+    a_next_mask_on_grid :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (upd_hit[e] && upd_rest == '0 && !(i_enter_valid && e == int'({i_enter_ctx, i_enter_level})))
+        |=> (level_r[e].alive & ~grid_mask(level_r[e].diag, level_r[e].code)) == '0);
+  end
+
 endmodule

@@ -20,15 +20,16 @@ module jsd_qhy
 );
 
   localparam int unsigned Y_DEPTH = 32;
-  localparam int unsigned AHEAD_DEPTH = 8;  // records between the request point and the multipliers
+  localparam int unsigned AHEAD_DEPTH = 8;  // request point to multipliers
   localparam int unsigned JOIN_DEPTH = 8;
   localparam int unsigned TAG_W = $clog2(JOIN_DEPTH);
   localparam int unsigned JOIN_COUNT_W = $clog2(JOIN_DEPTH + 1);
   localparam int unsigned LANES = NR_MAX;
+  localparam int unsigned ANTENNA_LOG = $clog2(NR_MAX);
 
   typedef struct packed {
     jsd_yrec_t rec;
-    logic      owns_request;  // first live record of its group, its Q^H was requested
+    logic      owns_request;  // issued the group's Q^H request
   } ahead_t;
 
   typedef struct packed {
@@ -45,7 +46,7 @@ module jsd_qhy
 
   typedef enum logic [1:0] {
     COPY_FREE  = 2'd0,
-    COPY_FRESH = 2'd1,  // holds the next group's Q^H, not yet in use
+    COPY_FRESH = 2'd1,  // next group's Q^H, unused yet
     COPY_INUSE = 2'd2
   } copy_state_e;
 
@@ -96,7 +97,7 @@ module jsd_qhy
   assign o_yrec_ready = ybuf_push_ready && run_r;
 
   // Q^H REQUEST AT THE BUFFER HEAD
-  logic              group_start_r;  // the next record opens a group
+  logic              group_start_r;  // next record opens group
   logic              head_new_group;
   logic              head_live;
   logic              head_needs_request;
@@ -104,7 +105,7 @@ module jsd_qhy
   logic              request_valid_r;
   logic [SLOT_W-1:0] request_slot_r;
   logic              request_pending_r;  // response not yet taken
-  logic              request_drop_r;  // response belongs to a killed group
+  logic              request_drop_r;  // response of killed group
   logic              response_fire;
   logic              response_keep;
 
@@ -147,7 +148,7 @@ module jsd_qhy
   );
 
   // ISSUE
-  logic        [     LEVEL_W-1:0] cycle_r;  // cycle within the current record
+  logic        [     LEVEL_W-1:0] cycle_r;  // cycle within record
   logic        [     LEVEL_W-1:0] cycle_last;
   logic        [             1:0] rows_log;
   logic        [        NT_W-1:0] rows_per_cycle;
@@ -174,9 +175,9 @@ module jsd_qhy
   jsd_qslot_t                     copy_r;
 
   always_comb begin
-    if (ahead_head.rec.nr <= NT_W'(2)) begin
+    if (ahead_head.rec.nr <= NT_W'(NR_MAX / 4)) begin
       rows_log = 2'd2;
-    end else if (ahead_head.rec.nr <= NT_W'(4)) begin
+    end else if (ahead_head.rec.nr <= NT_W'(NR_MAX / 2)) begin
       rows_log = 2'd1;
     end else begin
       rows_log = 2'd0;
@@ -302,8 +303,8 @@ module jsd_qhy
     for (int l = 0; l < LANES; l++) begin
       logic [LEVEL_W-1:0] row;
       logic [LEVEL_W-1:0] antenna;
-      row        = issue_base + LEVEL_W'(l >> (3 - rows_log));
-      antenna    = LEVEL_W'(l) & (LEVEL_W'(8 >> rows_log) - LEVEL_W'(1));
+      row        = issue_base + LEVEL_W'(l >> (ANTENNA_LOG - 32'(rows_log)));
+      antenna    = LEVEL_W'(l) & (LEVEL_W'(NR_MAX >> rows_log) - LEVEL_W'(1));
       lane_qh[l] = copy_r.qh[row][antenna];
       lane_y[l]  = NT_W'(antenna) < ahead_head.rec.nr ? ahead_head.rec.y[antenna] : '0;
     end

@@ -28,6 +28,9 @@ module jsd_qhy_mac
 
   localparam int unsigned LANES = NR_MAX;
   localparam int unsigned STAGES = 8;
+  localparam int unsigned ROW_STAGE = 4;  // control stage beside the row select
+  localparam int unsigned ROUND_STAGE = 5;
+  localparam int unsigned SHIFT_STAGE = 6;
   localparam int unsigned PROD_W = QH_W + SAMPLE_W;  // 34
   localparam int unsigned CPLX_W = PROD_W + 1;
   localparam int unsigned PAIR_W = CPLX_W + 1;
@@ -132,7 +135,7 @@ module jsd_qhy_mac
   // rows of four or four rows of two.
   always_ff @(posedge i_clk) begin
     rows_r <= '0;
-    case (rows_log_r[4])
+    case (rows_log_r[ROW_STAGE])
       2'd0: begin
         rows_r[0].re <= SUM_W'(quad_re_r[0]) + SUM_W'(quad_re_r[1]);
         rows_r[0].im <= SUM_W'(quad_im_r[0]) + SUM_W'(quad_im_r[1]);
@@ -158,7 +161,7 @@ module jsd_qhy_mac
   logic   [ROUND_W-1:0] half;
   logic   [        4:0] shift_in;
 
-  assign shift_in = 5'(SHIFT_BASE) - 5'(exponent_r[5]);
+  assign shift_in = 5'(SHIFT_BASE) - 5'(exponent_r[ROUND_STAGE]);
   assign half     = ROUND_W'(1) << (shift_in - 5'd1);
 
   always_ff @(posedge i_clk) begin
@@ -184,7 +187,7 @@ module jsd_qhy_mac
   logic      [4:0] shift_out;
   jsd_yval_t [3:0] ybar_r;
 
-  assign shift_out = 5'(SHIFT_BASE) - 5'(exponent_r[6]);
+  assign shift_out = 5'(SHIFT_BASE) - 5'(exponent_r[SHIFT_STAGE]);
 
   always_ff @(posedge i_clk) begin
     for (int r = 0; r < 4; r++) begin

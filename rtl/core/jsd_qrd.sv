@@ -300,6 +300,27 @@ module jsd_qrd
       o_qout
   ));
 
+  for (genvar k = 0; k < STEPS; k++) begin : g_step_checks
+    // Age 1 is the newest tag and 0 stands for NUM_TAGS.
+    logic [TAG_W-1:0] row_age;
+    logic [TAG_W-1:0] recip_age;
+
+    assign row_age   = alloc_ptr_r - row_tag[k];
+    assign recip_age = alloc_ptr_r - recip_tag[k];
+
+    a_row_tag_live :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        row_valid[k] |-> (row_age == '0 ? NUM_TAGS : int'(row_age)) <= int'(pending_r));
+
+    a_recip_tag_live :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        recip_valid[k] |-> (recip_age == '0 ? NUM_TAGS : int'(recip_age)) <= int'(pending_r));
+
+    a_done_once :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        row_valid[k] && row_final[k] |-> !row_done_r[row_tag[k]]);
+  end
+
   a_ready_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_qout_ready));
 

@@ -18,7 +18,7 @@ package jsd_qrd_pkg;
   localparam logic [GAIN_W-1:0] CORDIC_GAIN = 18'd159188;  // inverse gain, 18 fraction bits
 
   // CAPACITIES
-  localparam int unsigned NUM_TAGS = 32;  // matrices and markers in flight
+  localparam int unsigned NUM_TAGS = 64;  // matrices and markers in flight
   localparam int unsigned TAG_W = $clog2(NUM_TAGS);
   localparam int unsigned COL_DEPTH = 64;  // column buffer of a step
   localparam int unsigned COL_ADDR_W = $clog2(COL_DEPTH);

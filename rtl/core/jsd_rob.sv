@@ -223,9 +223,8 @@ module jsd_rob
   );
 
   // ENTRY ROWS
-  // One row per result beat, written and read on separate ports. With one
-  // port a record of two beats costs four accesses, which held the release
-  // rate below the output rate that admission counts on.
+  // One row per result beat. Writes and reads use separate ports so that
+  // release keeps up with the output rate that admission assumes.
   logic                  rd_en;
   logic [ROW_ADDR_W-1:0] rd_addr;
   logic [     ROW_W-1:0] rd_data;

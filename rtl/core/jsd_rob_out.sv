@@ -10,7 +10,7 @@ module jsd_rob_out
     // ENTRY STATE
     input logic [ROB_DEPTH-1:0] i_entry_valid,
     input logic [ROB_DEPTH-1:0] i_entry_done,
-    input logic [ROB_DEPTH-1:0] i_entry_dead,               // allocated killed or a killed result
+    input logic [ROB_DEPTH-1:0] i_entry_dead,               // killed at allocation or later
     input logic [ROB_DEPTH-1:0] i_entry_eoj,
     input logic [ROB_DEPTH-1:0] i_entry_bad,
     input logic [    JOB_W-1:0] i_entry_job   [ROB_DEPTH],
@@ -72,7 +72,7 @@ module jsd_rob_out
 
   // READ ISSUE
   logic [ROB_W-1:0] read_ptr_r;
-  logic [BEAT_W-1:0] read_beat_r;  // next row of the entry being read
+  logic [BEAT_W-1:0] read_beat_r;  // next row to read
   logic reading_r;
   logic entry_ready;
   logic entry_live;
@@ -138,7 +138,7 @@ module jsd_rob_out
   logic                  return_last_r;
   logic [    BEAT_W-1:0] return_beat_r;
   logic [SLOT_IDX_W-1:0] return_slot_r;
-  logic [SLOT_IDX_W-1:0] read_slot_r;  // slot of the entry being read
+  logic [SLOT_IDX_W-1:0] read_slot_r;  // slot being filled
   logic [SLOT_IDX_W-1:0] read_slot;
 
   assign read_slot = reading_r ? read_slot_r : slot_tail_r;
@@ -197,11 +197,11 @@ module jsd_rob_out
   // CHUNK FORMING
   slot_info_t head_info;
   jsd_rob_out_meta_t head_meta;
-  jsd_rob_out_meta_t head_meta_r;  // copy of the head slot's parameters
+  jsd_rob_out_meta_t head_meta_r;  // head slot parameters
   logic [7:0] head_bytes[RECORD_BYTES];
   logic head_ready;
   logic head_killed;
-  logic [CHUNK_W-1:0] chunk_r;  // next chunk of the head slot
+  logic [CHUNK_W-1:0] chunk_r;  // head slot's next chunk
   logic [CHUNK_W-1:0] chunk_count;
   logic chunk_last;
   logic [OFFSET_W-1:0] chunk_start;
@@ -243,10 +243,10 @@ module jsd_rob_out
       CHUNK_BYTES
   ));
   assign chunk_last = chunk_r == chunk_count - CHUNK_W'(1);
-  assign chunk_start = {chunk_r, 4'b0000};
+  assign chunk_start = OFFSET_W'(chunk_r) << $clog2(CHUNK_BYTES);
   assign chunk_left = head_meta.nbytes - chunk_start;
 
-  // Soft records are rebuilt in stream order from the level-major rows.
+  // Soft bytes in stream order
   logic [CHUNK_BYTES-1:0][7:0] soft_bytes;
 
   always_comb begin
@@ -267,7 +267,7 @@ module jsd_rob_out
     end
   end
 
-  // Hard records: the metric with E, then one halfword per stream.
+  // Hard bytes, metric first
   logic [2*CHUNK_BYTES-1:0][7:0] hard_bytes;
   logic [        ROW_W-1:0]      hard_row;
 
@@ -378,19 +378,29 @@ module jsd_rob_out
   assign o_free_tag    = out_tag_r;
 
   // RELEASE REPORT
+  logic             rel_valid_r;
+  logic [ROB_W-1:0] rel_tag_r;
+  logic [JOB_W-1:0] rel_job_r;
+  logic [NSC_W-1:0] rel_sc_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_rel_valid <= 1'b0;
+      rel_valid_r <= 1'b0;
     end else begin
-      o_rel_valid <= out_done && out_rel_r;
+      rel_valid_r <= out_done && out_rel_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    o_rel_tag <= out_tag_r;
-    o_rel_job <= out_job_r;
-    o_rel_sc  <= out_sc_r;
+    rel_tag_r <= out_tag_r;
+    rel_job_r <= out_job_r;
+    rel_sc_r  <= out_sc_r;
   end
+
+  assign o_rel_valid = rel_valid_r;
+  assign o_rel_tag   = rel_tag_r;
+  assign o_rel_job   = rel_job_r;
+  assign o_rel_sc    = rel_sc_r;
 
   // ASSERTIONS
   a_chunk_held :

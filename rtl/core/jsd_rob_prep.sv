@@ -133,38 +133,50 @@ module jsd_rob_prep
   assign bits_total = s3_stream_end_r[NT_MAX-1];
   assign hard_bytes = OFFSET_W'(4) + OFFSET_W'({(s3_meta_r.nt + NT_W'(1)) >> 1, 2'b00});
 
+  logic                             valid_r;
+  logic                [ ROB_W-1:0] tag_r;
+  jsd_rob_scale_meta_t              scale_r;
+  jsd_rob_out_meta_t                out_meta_r;
+  logic                [BEAT_W-1:0] nbeats_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_valid <= 1'b0;
+      valid_r <= 1'b0;
     end else begin
-      o_valid <= s3_valid_r;
+      valid_r <= s3_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    o_tag                <= s3_tag_r;
-    o_scale.sigma2inv    <= s3_meta_r.sigma2inv;
-    o_scale.shift        <= s3_shift_r;
-    o_scale.clip         <= s3_meta_r.clip;
-    o_scale.out_hard     <= s3_meta_r.out_hard;
-    o_scale.nt           <= s3_meta_r.nt;
-    o_scale.exponent     <= s3_meta_r.exponent;
-    o_scale.level_code   <= s3_level_code_r;
-    o_scale.level_offset <= s3_level_offset_r;
-    o_scale.stream_level <= s3_stream_level_r;
-    o_out.nbytes         <= s3_meta_r.out_hard ? hard_bytes : bits_total;
-    o_out.out_hard       <= s3_meta_r.out_hard;
-    o_out.nt             <= s3_meta_r.nt;
-    o_out.stream_end     <= s3_stream_end_r;
+    tag_r                 <= s3_tag_r;
+    scale_r.sigma2inv     <= s3_meta_r.sigma2inv;
+    scale_r.shift         <= s3_shift_r;
+    scale_r.clip          <= s3_meta_r.clip;
+    scale_r.out_hard      <= s3_meta_r.out_hard;
+    scale_r.nt            <= s3_meta_r.nt;
+    scale_r.exponent      <= s3_meta_r.exponent;
+    scale_r.level_code    <= s3_level_code_r;
+    scale_r.level_offset  <= s3_level_offset_r;
+    scale_r.stream_level  <= s3_stream_level_r;
+    out_meta_r.nbytes     <= s3_meta_r.out_hard ? hard_bytes : bits_total;
+    out_meta_r.out_hard   <= s3_meta_r.out_hard;
+    out_meta_r.nt         <= s3_meta_r.nt;
+    out_meta_r.stream_end <= s3_stream_end_r;
     for (int s = 0; s < NT_MAX; s++) begin
-      o_out.stream_shift[s] <= (OFFSET_W + 1)'(s3_level_offset_r[s3_stream_level_r[s]])
+      out_meta_r.stream_shift[s] <= (OFFSET_W + 1)'(s3_level_offset_r[s3_stream_level_r[s]])
           - (OFFSET_W + 1)'(s3_stream_start_r[s]);
     end
-    o_nbeats <= s3_meta_r.out_hard ? BEAT_W'(1)
+    nbeats_r <= s3_meta_r.out_hard ? BEAT_W'(1)
         : BEAT_W'((bits_total + OFFSET_W'(LLR_LANES - 1)) >> $clog2(
         LLR_LANES
     ));
   end
+
+  assign o_valid  = valid_r;
+  assign o_tag    = tag_r;
+  assign o_scale  = scale_r;
+  assign o_out    = out_meta_r;
+  assign o_nbeats = nbeats_r;
 
   // Only part of the allocation record is needed past stage 3.
   logic unused_meta;

@@ -317,26 +317,36 @@ module jsd_rob_scale
     end
   end
 
-  logic [ROW_W-1:0] row_data_r;
+  logic                  wr_valid_r;
+  logic [ROW_ADDR_W-1:0] wr_addr_r;
+  logic [     ROW_W-1:0] row_data_r;
+  logic                  done_valid_r;
+  logic [     ROB_W-1:0] done_tag_r;
+  logic                  done_killed_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_wr_valid   <= 1'b0;
-      o_done_valid <= 1'b0;
+      wr_valid_r   <= 1'b0;
+      done_valid_r <= 1'b0;
     end else begin
-      o_wr_valid   <= s5_valid_r && !s5_killed_r;
-      o_done_valid <= s5_valid_r && (s5_last_r || s5_killed_r);
+      wr_valid_r   <= s5_valid_r && !s5_killed_r;
+      done_valid_r <= s5_valid_r && (s5_last_r || s5_killed_r);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    o_wr_addr     <= row_address(s5_tag_r, s5_hard_r ? BEAT_W'(0) : s5_beat_r);
+    wr_addr_r     <= row_address(s5_tag_r, s5_hard_r ? BEAT_W'(0) : s5_beat_r);
     row_data_r    <= s5_hard_r ? s5_hard_row_r : llr_row;
-    o_done_tag    <= s5_tag_r;
-    o_done_killed <= s5_killed_r;
+    done_tag_r    <= s5_tag_r;
+    done_killed_r <= s5_killed_r;
   end
 
-  assign o_wr_data = row_data_r;
+  assign o_wr_valid    = wr_valid_r;
+  assign o_wr_addr     = wr_addr_r;
+  assign o_wr_data     = row_data_r;
+  assign o_done_valid  = done_valid_r;
+  assign o_done_tag    = done_tag_r;
+  assign o_done_killed = done_killed_r;
 
   // The level map is used a stage earlier, from the RAM output.
   logic unused_late;
@@ -372,13 +382,15 @@ module jsd_rob_scale
       end
     end
   end
-`endif
 
-  for (genvar e = 0; e < ENGINES; e++) begin : g_engine_checks
+  for (genvar e = 0; e < ENGINES; e++) begin : g_wait_checks
     a_wait_bound :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         passed_r[e] < (ENG_INDEX_W + 1)'(ENGINES));
+  end
+`endif
 
+  for (genvar e = 0; e < ENGINES; e++) begin : g_engine_checks
     a_beat_held :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_res_valid[e] && !o_res_ready[e] |=> i_res_valid[e] && $stable(
