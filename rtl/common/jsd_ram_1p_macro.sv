@@ -151,4 +151,14 @@ module jsd_ram_1p_macro #(
     $error("jsd_ram_1p_macro: no SRAM macro is %0d x %0d", DEPTH, WIDTH);
   end
 
+  // ASSERTIONS
+  // The wrapper has no reset, so the enable itself is checked in jsd_ram_1p.
+  // Every macro depth is a power of two, so the address port cannot leave
+  // the array.
+  default clocking @(posedge i_clk);
+  endclocking
+
+  a_request_known :
+  assert property (i_en |-> !$isunknown({i_we, i_addr}));
+
 endmodule

@@ -53,4 +53,17 @@ module jsd_ram_2p_macro #(
     $error("jsd_ram_2p_macro: no register-file macro is %0d x %0d", DEPTH, WIDTH);
   end
 
+  // ASSERTIONS
+  // The wrapper has no reset, so the enables themselves are checked in
+  // jsd_ram_2p. Every macro depth is a power of two, so the address ports
+  // cannot leave the array.
+  default clocking @(posedge i_clk);
+  endclocking
+
+  a_rd_addr_known :
+  assert property (i_rd_en |-> !$isunknown(i_rd_addr));
+
+  a_wr_addr_known :
+  assert property (i_wr_en |-> !$isunknown(i_wr_addr));
+
 endmodule
