@@ -164,12 +164,18 @@ test                           checks
 ``top_ring_wrap``              90 jobs of 1x1 4-QAM in three doorbells, so
                                the ring indices wrap
 ``top_ring_wrap_2x2``          the same with 2x2 jobs
+``top_many_jobs_1x1``          56 jobs of 1x1 4-QAM in one doorbell, no
+                               backpressure and a read latency of one cycle
 ``top_abort_full``             abort with 48 long searches in flight
 ``top_reset_full``             reset with 48 long searches in flight
 ``top_err_many``               bus errors on twelve jobs of eight matrices
                                each, then two good jobs
 ``top_sweep_nt``               Nt 1 to 8, every QAM order, mixed per-stream
                                orders, budgets up to 1024
+``top_random_mix``             20 jobs of random shape, orders, mode, budget,
+                               clip, reuse, SNR and noise mode in two
+                               doorbells (also ``top_random_mix_s41`` with
+                               another seed)
 ``top_util_4x4_16``            engine utilization of at least 90% at 4x4
                                16-QAM LLR, budget 32, 12 dB, reuse 4, counted
                                by the performance counters from dispatch 64 to
@@ -217,9 +223,10 @@ unless noted:
 * ``tb_apb``, ``tb_axi``, ``tb_axi_faults`` and ``tb_trace`` pass, also with
   ``SIM=verilator``.
 * Every top-level test in the list passes on the current RTL except
-  ``top_ring_wrap`` and ``top_ring_wrap_2x2``. In both, the block stops
-  launching jobs after about 50 small jobs (``CONS_IDX`` stays at 0x32 and
-  0x35) with the AXI ports idle. They are listed as known issues.
+  ``top_ring_wrap``, ``top_ring_wrap_2x2`` and ``top_many_jobs_1x1``. In all
+  three, the block stops launching jobs after about 50 small jobs
+  (``CONS_IDX`` stays at 0x32 or 0x35) with the AXI ports idle. They are
+  listed as known issues.
 * ``top_util_4x4_16`` measured an engine utilization of 96.6% against the
   90% target (``make test TESTS=top_util_4x4_16``).
 * Every unbounded-budget vector of the scenarios agrees with the exhaustive

@@ -24,6 +24,10 @@ A scenario is a text file, one statement per line, '#' starts a comment.
     ``edge=zero_col|weak_col|corner`` (column 0 of group 0 zero, column 0 of
     group 0 at +-1, or symbols on the constellation corners).
     Addresses are chosen by the generator unless given (h, y, o).
+``random [count=N] [max_nt=K] [max_nsc=S]``
+    N good jobs (default 8) of random shape, orders, mode, budget, clip,
+    reuse, SNR and noise mode, with Nt up to K (default 4) and up to S
+    subcarriers (default 16).
 ``bad RULE [KEY=VALUE ...]``
     A descriptor that breaks one rule, built from a small good one. RULE is
     one of BAD_RULES below.
@@ -402,6 +406,28 @@ class Generator:
             raise ScenarioError(f"job {seq}: descriptor is bad: {bad_reasons(words)}")
         return Job(seq, words, False)
 
+    def random_fields(self, max_nt, max_nsc):
+        """Fields of a random good job. Unbounded budgets only where the
+        exhaustive check can follow."""
+        rng = self.rng
+        nt = rng.randint(1, max_nt)
+        nr = rng.randint(nt, 8)
+        orders = [rng.choice((4, 16, 64, 256, 1024, 4096)) for _ in range(nt)]
+        points = 1
+        for order in orders:
+            points *= order
+        budgets = [str(nt), "8", "32", "128", "1024"]
+        if points <= EXHAUSTIVE_LIMIT:
+            budgets.append("inf")
+        fields = [f"nt={nt}", f"nr={nr}", "qam=" + ",".join(str(o) for o in orders),
+                  f"out={rng.choice(('llr', 'hard'))}", f"budget={rng.choice(budgets)}",
+                  f"clip={rng.choice((1, 8, 12, 40, 127))}", f"nsc={rng.randint(1, max_nsc)}",
+                  f"reuse={rng.choice((1, 2, 3, 4, 16))}", f"snr={rng.choice((0, 6, 12, 20, 30))}",
+                  f"irq={rng.randint(0, 1)}"]
+        if rng.random() < 0.3:
+            fields.append("sigma2inv=per_sc")
+        return fields
+
     def bad_job(self, rule, fields, seq):
         if rule not in BAD_RULES:
             raise ScenarioError(f"unknown bad rule {rule}; known: {', '.join(BAD_RULES)}")
@@ -574,6 +600,12 @@ class Generator:
                     if len(words) < 2:
                         raise ScenarioError("bad needs a rule")
                     self.jobs.append(self.bad_job(words[1], words[2:], len(self.jobs)))
+                elif words[0] == "random":
+                    keys = dict(token.split("=", 1) for token in words[1:])
+                    for _ in range(int(keys.get("count", "8"))):
+                        fields = self.random_fields(int(keys.get("max_nt", "4")),
+                                                    int(keys.get("max_nsc", "16")))
+                        self.jobs.append(self.good_job(fields, len(self.jobs)))
                 elif words[0] in ("rderr", "wrerr"):
                     errors.append((number, words))
             except (ScenarioError, KeyError, ValueError) as error:
@@ -616,6 +648,10 @@ class Generator:
             command = words[0]
             if command in ("job", "bad"):
                 self.batch.append(next(job_iter))
+            elif command == "random":
+                keys = dict(token.split("=", 1) for token in words[1:])
+                for _ in range(int(keys.get("count", "8"))):
+                    self.batch.append(next(job_iter))
             elif command in ("rderr", "wrerr"):
                 continue
             elif command == "wait":
