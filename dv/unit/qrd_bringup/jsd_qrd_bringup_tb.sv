@@ -359,8 +359,13 @@ module jsd_qrd_bringup_tb;
       real rate;
       first = accept_cycles.size() / 2;
       rate = real'(accept_cycles[$] - accept_cycles[first]) / real'(accept_cycles.size() - 1 - first);
-      $display("RATE %0.2f cycles per matrix over %0d matrices (target %0d), latency at most %0d",
+      $display("RATE %0.3f cycles per matrix over %0d matrices (target %0d), latency at most %0d",
                rate, accept_cycles.size() - first, target_cycles, latency_max);
+      if (start_cycles.exists(first) && start_cycles.exists(cases.size() - 1)) begin
+        $display("input side: %0.3f cycles per matrix between first beats over the same matrices",
+                 real'(start_cycles[cases.size()-1] - start_cycles[first])
+                 / real'(cases.size() - 1 - first));
+      end
       if (rate > real'(target_cycles)) begin
         errors++;
         $error("rate %0.2f cycles per matrix misses the target of %0d", rate, target_cycles);
