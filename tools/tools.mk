@@ -29,5 +29,32 @@ sim_verilator = mkdir -p $(4) && $(VERILATOR) --binary --timing --assert --times
 
 sim_run = $(if $(filter verilator,$(SIM)),$(sim_verilator),$(sim_poppy))
 
+# SYNTHESIS
+# Slow corner of the platform's RVT cells, then every macro view. The macro
+# views are in ns and the cells in ps, so the cells are read first.
+PLATFORM_DIR ?= $(FLOW_HOME)/platforms/asap7
+SYNTH_LIB_DIR = $(PLATFORM_DIR)/lib/NLDM
+SYNTH_CELL_LIBS = $(addprefix $(SYNTH_LIB_DIR)/asap7sc7p5t_, \
+	AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz \
+	OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib \
+	SIMPLE_RVT_SS_nldm_211120.lib.gz)
+SYNTH_MACRO_LIBS = $(sort $(wildcard $(SYNTH_LIB_DIR)/fake*.lib))
+SYNTH_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+SYNTH_THREADS ?= $(JOBS)
+
+# $(1) top, $(2) file list, $(3) SDC, $(4) output folder, $(5) modules kept
+# apart for the reports, $(6) number of paths reported
+synth_design = mkdir -p $(4) && \
+	SYNTH_TOP=$(1) SYNTH_FILE_LIST=$(2) SYNTH_SDC=$(3) SYNTH_OUT_DIR=$(4) \
+	SYNTH_KEEP="$(5)" SYNTH_PATHS=$(6) SYNTH_THREADS=$(SYNTH_THREADS) \
+	SYNTH_CELL_LIBS="$(SYNTH_CELL_LIBS)" SYNTH_MACRO_LIBS="$(SYNTH_MACRO_LIBS)" \
+	SYNTH_DONT_USE="$(SYNTH_DONT_USE)" \
+	$(GATESYN) tools/synth.tcl > $(4)/synth.log 2>&1 \
+	|| { tail -20 $(4)/synth.log; echo "synthesis of $(1) failed, log in $(4)/synth.log"; exit 1; }
+
+# LAYOUT
+# The stock flow runs with the router in place of openroad.
+LAYOUT_EXE ?= $(shell command -v laypnr)
+
 TOOL_VERSIONS = $(VERILATOR) --version; $(SLANG) --version; $(GATESYN) --version; \
 	$(POPPY) --version; laypnr --version; eqcheck --version

@@ -1,0 +1,102 @@
+# SETTINGS
+# They come from the environment, where synth_design of tools.mk puts them.
+proc setting {name {default ""}} {
+  if {[info exists ::env($name)] && $::env($name) ne ""} {
+    return $::env($name)
+  }
+  if {$default eq ""} {
+    error "synthesis setting $name is not given"
+  }
+  return $default
+}
+
+set top        [setting SYNTH_TOP]
+set file_list  [setting SYNTH_FILE_LIST]
+set sdc        [setting SYNTH_SDC]
+set out_dir    [setting SYNTH_OUT_DIR]
+set cell_libs  [setting SYNTH_CELL_LIBS]
+set macro_libs [setting SYNTH_MACRO_LIBS]
+set dont_use   [setting SYNTH_DONT_USE]
+set keep       [setting SYNTH_KEEP none]
+set threads    [setting SYNTH_THREADS 1]
+set effort     [setting SYNTH_EFFORT medium]
+set path_count [setting SYNTH_PATHS 3]
+set reset      [setting SYNTH_RESET i_rst_n]
+
+file mkdir $out_dir
+set_thread_count $threads
+
+# LIBRARIES
+# The cells come first because the first library sets the time unit (ps).
+read_liberty -dont_use $dont_use $cell_libs
+read_liberty $macro_libs
+
+# DESIGN
+set macros {}
+foreach lib $macro_libs {
+  lappend macros [file rootname [file tail $lib]]
+}
+set blackbox_options {}
+foreach macro $macros {
+  lappend blackbox_options -blackbox $macro
+}
+
+# A file list holds sources, +define+ and +incdir+ lines, and comments.
+proc read_file_list {list_file} {
+  set options {}
+  set sources {}
+  set channel [open $list_file r]
+  foreach line [split [read $channel] "\n"] {
+    set line [string trim $line]
+    if {$line eq "" || [string match "//*" $line] || [string match "#*" $line]} {
+      continue
+    }
+    if {[regexp {^\+define\+(.+)$} $line -> defines]} {
+      foreach define [split $defines +] {
+        if {$define ne ""} {
+          lappend options -define $define
+        }
+      }
+    } elseif {[regexp {^\+incdir\+(.+)$} $line -> folders]} {
+      foreach folder [split $folders +] {
+        if {$folder ne ""} {
+          lappend options -include $folder
+        }
+      }
+    } elseif {[string match "-*" $line] || [string match "+*" $line]} {
+      error "$list_file: option $line is not understood"
+    } else {
+      lappend sources $line
+    }
+  }
+  close $channel
+  return [list $options $sources]
+}
+
+lassign [read_file_list $file_list] list_options sources
+read_rtl -top $top {*}$list_options {*}$blackbox_options {*}$sources
+
+set_design_rules -same_polarity
+set_reset_inputs $reset
+if {$keep ne "none"} {
+  set_keep_hierarchy $keep
+}
+
+link_design $top
+read_sdc $sdc
+
+# BUILD
+synthesize -effort $effort
+write_netlist $out_dir/$top.v
+
+# REPORTS
+report_results > $out_dir/results.rpt
+report_cell_usage > $out_dir/cells.rpt
+report_checks -path_count $path_count -digits 1 > $out_dir/paths.rpt
+report_checks -path_count 10000000 -format end -digits 1 > $out_dir/endpoints.rpt
+report_worst_slack -max -digits 1 > $out_dir/slack.rpt
+report_estimate -path_count $path_count > $out_dir/estimate.rpt
+report_memories > $out_dir/memories.rpt
+
+# SUMMARY
+source [file join [file dirname [info script]] synth_summary.tcl]
