@@ -32,7 +32,7 @@ COMMON_CONFIGS := \
 config_top = $(word 1,$(subst :, ,$(1)))
 config_parameters = $(wordlist 2,99,$(subst :, ,$(1)))
 
-.PHONY: help lint elab test coverage formal mutants model synth pnr versions
+.PHONY: help lint elab test coverage formal mutants model synth synth-units pnr versions
 .PHONY: lint-common elab-common $(addprefix lint-,mm stream) $(addprefix elab-,mm stream)
 
 help:
@@ -40,7 +40,10 @@ help:
 	@echo "make elab       read every shipped build with synthesis and check the netlist rules"
 	@echo "make test       run the tests in dv/tests/VARIANT.list"
 	@echo "make versions   print the tool versions"
-	@echo "make coverage formal mutants model synth pnr   not yet available"
+	@echo "make synth      synthesize and time the whole build, per-unit counts in the report"
+	@echo "make synth-units   synthesize and time each unit alone (UNIT=NAME... for some)"
+	@echo "make pnr        lay out each unit alone (UNIT=NAME... for some)"
+	@echo "make coverage formal mutants model   not yet available"
 	@echo ""
 	@echo "VARIANT=mm|stream (now $(VARIANT)), SIM=default|verilator (now $(SIM)),"
 	@echo "SEED=N for a single test rule, TESTS=NAME,... to run some tests of a list,"
@@ -82,7 +85,63 @@ test:
 versions:
 	@$(TOOL_VERSIONS)
 
+# SYNTHESIS
+# The units are kept apart in the full run only so that the reports can
+# count them. Alone, each unit is timed from the same SDC as the top.
+SYNTH_DIR = $(BUILD_DIR)/synth/$(VARIANT)
+SYNTH_SDC := syn/jsd_top.sdc
+SYNTH_UNITS = jsd_csr $(if $(filter stream,$(VARIANT)),jsd_sif,jsd_dma) \
+	jsd_hbuf jsd_qrd jsd_qhy jsd_disp jsd_eng jsd_rob
+UNITS = $(if $(UNIT),$(UNIT),$(SYNTH_UNITS))
+
+# True only for a file that holds a slack figure of zero or more
+slack_met = awk '$$1 ~ /^-?[0-9.]+$$/ { seen = 1; if ($$1 < 0) missed = 1 } \
+	END { exit !seen || missed }' $(1)
+
+synth:
+	@$(call synth_design,jsd_top,rtl/jsd_$(VARIANT).f,$(SYNTH_SDC),$(SYNTH_DIR)/jsd_top,$(SYNTH_UNITS),20)
+	@cat $(SYNTH_DIR)/jsd_top/summary.rpt
+	@$(call slack_met,$(SYNTH_DIR)/jsd_top/worst_slack) && echo "synth: timing met" \
+	  || { echo "synth: setup slack is negative or was not reported"; exit 1; }
+
+synth-units:
+	@status=0; for unit in $(UNITS); do \
+	  echo "synthesis of $$unit"; \
+	  $(call synth_design,$$unit,rtl/jsd_$(VARIANT).f,$(SYNTH_SDC),$(SYNTH_DIR)/units/$$unit,,3) || exit 1; \
+	  cat $(SYNTH_DIR)/units/$$unit/summary.rpt; echo; \
+	  $(call slack_met,$(SYNTH_DIR)/units/$$unit/worst_slack) || status=1; \
+	done; \
+	if [ $$status -ne 0 ]; then echo "synth-units: setup slack is negative or was not reported in some unit"; exit 1; fi; \
+	echo "synth-units: timing met"
+
+# LAYOUT
+# Each unit is laid out alone from its own netlist and the top's SDC, since
+# the build is past the size that the flow takes whole. The routed netlists are
+# not yet proved equal to the RTL, nor run in the simulator, so pnr still ends
+# in failure after the layout checks.
+LAYOUT_DIR = $(BUILD_DIR)/synth/$(VARIANT)/layout
+LAYOUT_CONFIG := syn/layout/config.mk
+
+pnr:
+	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME must name the folder of OpenROAD-flow-scripts"; exit 1; }
+	@test -n "$(LAYOUT_EXE)" || { echo "pnr: the layout tool is not installed"; exit 1; }
+	@status=0; for unit in $(UNITS); do \
+	  echo "synthesis of $$unit"; \
+	  $(call synth_design,$$unit,rtl/jsd_$(VARIANT).f,$(SYNTH_SDC),$(SYNTH_DIR)/units/$$unit,,3) || exit 1; \
+	  rm -rf $(LAYOUT_DIR)/$$unit; mkdir -p $(LAYOUT_DIR)/$$unit; \
+	  echo "layout of $$unit"; start=$$(date +%s); \
+	  $(MAKE) --no-print-directory -C $(LAYOUT_DIR)/$$unit -f $(FLOW_HOME)/Makefile \
+	    DESIGN_CONFIG=$(abspath $(LAYOUT_CONFIG)) UNIT=$$unit \
+	    UNIT_NETLIST=$(abspath $(SYNTH_DIR))/units/$$unit/$$unit.v \
+	    OPENROAD_EXE=$(LAYOUT_EXE) NUM_CORES=$(JOBS) > $(LAYOUT_DIR)/$$unit/flow.log 2>&1 \
+	    || { echo "layout of $$unit: FAILED, log in $(LAYOUT_DIR)/$$unit/flow.log"; status=1; continue; }; \
+	  echo "layout of $$unit took $$(( $$(date +%s) - start )) s"; \
+	  $(PYTHON) syn/layout/check_layout.py $(LAYOUT_DIR)/$$unit $$unit || status=1; \
+	done; \
+	echo "pnr: equivalence of the routed netlists and the netlist test are not written yet"; \
+	exit 1
+
 # NOT YET AVAILABLE
-coverage formal mutants model synth pnr:
+coverage formal mutants model:
 	@echo "make $@: not yet available"
 	@exit 1

@@ -1,0 +1,47 @@
+# DESIGN
+# UNIT and UNIT_NETLIST come from make pnr, one unit and its own netlist.
+export PLATFORM    = asap7
+export DESIGN_NAME = $(UNIT)
+
+CONFIG_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+
+# NETLIST AND CONSTRAINTS
+export SYNTH_NETLIST_FILES = $(UNIT_NETLIST)
+export VERILOG_FILES       = $(UNIT_NETLIST)
+export SDC_FILE            = $(CONFIG_DIR)/../jsd_top.sdc
+
+# MACROS
+# Only the macros that the netlist instantiates are read.
+UNIT_MACROS := $(sort $(shell grep -ohE '^[[:space:]]*fake(ram|regfile)[0-9a-z_]+' $(UNIT_NETLIST)))
+export ADDITIONAL_LEFS = $(foreach macro,$(UNIT_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(UNIT_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# CORNERS
+# The macros have one Liberty view each, which serves both corners.
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# FLOORPLAN
+# Macros are placed against the core edge, so a unit with macros gets a wider
+# margin to avoid a port channel too narrow for its buses.
+export CORE_ASPECT_RATIO = 1
+ifeq ($(UNIT_MACROS),)
+export CORE_UTILIZATION = 50
+export PLACE_DENSITY    = 0.65
+export CORE_MARGIN      = 2
+else
+export CORE_UTILIZATION = 30
+export PLACE_DENSITY    = 0.55
+export CORE_MARGIN      = 25
+endif
+
+# TIMING REPAIR
+export SETUP_SLACK_MARGIN = 0
+export HOLD_SLACK_MARGIN  = 10
+
+# REPORTS
+export POST_FINAL_REPORT_TCL = $(CONFIG_DIR)/report_corners.tcl
