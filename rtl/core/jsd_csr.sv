@@ -173,11 +173,17 @@ module jsd_csr
       && i_apb_pwdata[ABORT_GO];
   assign launch_fire = o_launch_valid && i_launch_ready;
 
+  // Ring distances are taken modulo the ring size before they are widened,
+  // so an entry past the wrap compares by its distance.
+  logic [RING_DEPTH-1:0][JOB_W-1:0] from_cons;
+  logic [RING_DEPTH-1:0][JOB_W-1:0] from_prod;
+
   always_comb begin
     for (int e = 0; e < RING_DEPTH; e++) begin
-      rung_mask[e] = IDX_W'(JOB_W'(e) - cons_r[JOB_W-1:0]) < rung_count;
-      ring_new_mask[e] = prod_move
-          && IDX_W'(JOB_W'(e) - prod_r[JOB_W-1:0]) < rung_count_new - rung_count;
+      from_cons[e] = JOB_W'(e) - cons_r[JOB_W-1:0];
+      from_prod[e] = JOB_W'(e) - prod_r[JOB_W-1:0];
+      rung_mask[e] = IDX_W'(from_cons[e]) < rung_count;
+      ring_new_mask[e] = prod_move && IDX_W'(from_prod[e]) < rung_count_new - rung_count;
       retire_mask[e] = retire_fire && JOB_W'(e) == cons_r[JOB_W-1:0];
     end
   end
