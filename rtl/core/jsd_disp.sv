@@ -495,13 +495,20 @@ module jsd_disp
 
   assign b_cost3 = b_rec.cost3;
 
+  // End markers are left out of the admission count, because the reorder
+  // buffer gives no release pulse for them. Their output time of one chunk
+  // per job is not charged.
+  logic adm_alloc_valid;
+
+  assign adm_alloc_valid = alloc_fire && !o_alloc.eoj;
+
   jsd_disp_adm #(
       .COST_W (COST_W),
       .TIME3_W(TIME3_W)
   ) u_adm (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
-      .i_alloc_valid   (alloc_fire),
+      .i_alloc_valid   (adm_alloc_valid),
       .i_alloc_tag     (i_alloc_tag),
       .i_alloc_cost3   (b_cost3),
       .i_alloc_live    (b_live),

@@ -400,7 +400,8 @@ module jsd_disp_tb
               if (rob_q[0].chunks != 0) head_sent++;
               if (head_sent >= rob_q[0].chunks) begin
                 automatic vec_c v = rob_q.pop_front();
-                rel_valid <= 1'b1;
+                // the reorder buffer gives no release pulse for end markers
+                rel_valid <= !v.vr.eoj;
                 rel_tag   <= ROB_W'(v.tag);
                 head_sent = 0;
                 released++;
