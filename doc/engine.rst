@@ -10,7 +10,7 @@ different context. A context without a vector leaves its slot empty.
 
 .. code-block:: text
 
-   load bus --> vector slots (R, reciprocals, ybar, codes, header)
+   load bus --> vector slots (R RAM, diagonals, reciprocals, ybar, codes, header)
                     |
       S1 issue --> S2 residuals --> S3 costs --> S4 decision
         ^  jsd_pen     products      partial      radii, leaf (jsd_llr),
@@ -25,8 +25,8 @@ Structure
 ================  ============================================================
 module            contents
 ================  ============================================================
-``jsd_eng``       vector slots, context states, issue rotation, S1 to S4,
-                  stack of partial sums, exact slice
+``jsd_eng``       vector slots, R RAM, context states, issue rotation, S1 to
+                  S4, stack of partial sums, exact slice
 ``jsd_eng_calc``  S2 and S3 arithmetic: residuals, interference products,
                   costs, child partial sums and u
 ``jsd_pen``       per context and level: diagonal, alive mask, cursor, slice
@@ -44,9 +44,10 @@ stage  work
 =====  =====================================================================
 S1     Deepest level with pairs left (lowest set flag). Next pair from
        ``jsd_pen`` with its zig-zag levels, or on a level's first visit the
-       exact slice (below). Stack read of the level's partial sums. The R
-       column and code of the level are registered for S2. ``jsd_llr``: bits
-       where the path differs from x_ML. Budget and kill checks.
+       exact slice (below). Stack read of the level's partial sums and R read
+       of the level's column. The diagonal and code of the level are
+       registered for S2. ``jsd_llr``: bits where the path differs from x_ML.
+       Budget and kill checks.
 S2     x = 2p - (L-1). Residuals b - c x by shift and add. Interference
        products R[l][k] x for the rows below. ``jsd_llr``: bits where the
        pair differs from x_ML, and the maximum λ̄ of each level over the
@@ -69,9 +70,21 @@ and at most one write in S4 per cycle. Level ``nt`` reads its partial sums
 straight from ybar. The parent metric, the chosen pair and the pending slice
 are flops.
 
-R is kept in flops per context (upper triangle only), so a visit reads the
-column above the diagonal of its level in one cycle. The load bus brings rows
-and the column order is free in flops.
+R above the diagonal is kept in a 16 x 504 1R1W RAM (``jsd_ram_2p``,
+register-file macros). A word holds the columns 2q and 2q+1 of one context,
+seven rows each, so the read in S1 returns the column of the visited level in
+S2. The load bus brings two rows per beat, and the beat of pair q is the one
+that completes columns 2q and 2q+1, so every beat writes exactly one word. The
+rows of earlier beats that a later word still needs (rows 0 to 5, 24 elements)
+are staged in flops. This relies on the beats of one vector arriving in pair
+order with no beat for another context of the engine in between, which the
+dispatcher guarantees and the engine asserts. A context is never read while it
+is loaded, so the RAM's read-during-write case does not arise.
+
+The diagonal of R stays in flops next to c (L-1), because the exact slice in
+S1 needs it in the same cycle as the level is chosen. The root turn also
+reads the RAM, which keeps the column data defined for the arithmetic of that
+turn.
 
 Slice
 ~~~~~
@@ -117,14 +130,15 @@ DONE       search over, waiting for the result buffer
 =========  ==================================================================
 
 A search ends at the turn where no level has pairs left, the budget is spent,
-or the vector's job is killed. The context then frees and requests its next
-vector. The result is copied into the result buffer in one cycle, in the
-cycle after the end is found, when the last S5 has landed. A
-killed vector leaves one beat with ``killed`` set and no data. The buffer
-holds one result. It drains ceil(B/16) beats for soft output and one for
-hard output, with the lanes in level-major order, through an output register.
-If it is still busy when another context ends, that context waits in DONE
-and retries at its next turn.
+or the vector's job is killed. The kill input is registered before S1, so a
+kill is seen one cycle after it is raised and ends the vector at its next
+turn. The context then frees and requests its next vector. The result is
+copied into the result buffer in one cycle, in the cycle after the end is
+found, when the last S5 has landed. A killed vector leaves one beat with
+``killed`` set and no data. The buffer holds one result. It drains ceil(B/16)
+beats for soft output and one for hard output, with the lanes in level-major
+order, through an output register. If it is still busy when another context
+ends, that context waits in DONE and retries at its next turn.
 
 ``o_perf_busy`` is high when the issue slot belongs to a context in ROOT or
 SEARCH, and ``o_perf_visit`` when S1 issues a visit.
@@ -166,4 +180,7 @@ Known weaknesses
   12-input maximum per level, which is the deepest logic of the engine.
 * The slice correction in S1 (an 18 x 6 product, an add and a compare) sits
   in front of the pair mux on a level's first visit.
-* The engine keeps R, λ̄ and the result in flops, so it is large.
+* The engine keeps λ̄ and the result in flops, so it is large. The R RAM
+  takes eleven 32-word macros for 16 words, half of each macro unused.
+* The R read address comes from the level choice in S1 (lowest level with
+  pairs left), which now ends at a macro address pin instead of a flop.

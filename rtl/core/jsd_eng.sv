@@ -95,11 +95,13 @@ module jsd_eng
   assign load_ctx  = i_load.ctx;
   assign load_done = load_hit && i_load.last;
 
-  logic [1:0][R_W-1:0] load_diag;
+  logic [1:0][     R_W-1:0] load_diag;
+  logic [1:0][METRIC_W-1:0] load_diag_wide;
 
   always_comb begin
     for (int unsigned h = 0; h < 2; h++) begin
-      load_diag[h] = i_load.level[h].r[{i_load.pair, 1'(h)}].re;
+      load_diag[h]      = i_load.level[h].r[{i_load.pair, 1'(h)}].re;
+      load_diag_wide[h] = {{(METRIC_W - R_W) {1'b0}}, load_diag[h]};
     end
   end
 
@@ -113,9 +115,9 @@ module jsd_eng
         recip_r[load_ctx][{i_load.pair, 1'(h)}] <= i_load.level[h].recip;
         ybar_r[load_ctx][{i_load.pair, 1'(h)}] <= i_load.level[h].ybar;
         diag_r[load_ctx][{i_load.pair, 1'(h)}] <= load_diag[h];
-        diag_span_r[load_ctx][{i_load.pair, 1'(h)}] <=
-            ({{(METRIC_W - R_W){1'b0}}, load_diag[h]} << i_load.level[h].qam) -
-            {{(METRIC_W - R_W){1'b0}}, load_diag[h]};
+        diag_span_r[load_ctx][{
+          i_load.pair, 1'(h)
+        }] <= (load_diag_wide[h] << i_load.level[h].qam) - load_diag_wide[h];
       end
     end
   end
@@ -220,12 +222,9 @@ module jsd_eng
 
   // OFF-DIAGONAL R
 
-  // The load bus brings R by rows and a visit reads one column, and the RAM
-  // has no write mask. One word therefore holds the column pair 2q and 2q+1,
-  // which the beat of pair q completes, so every beat is exactly one write.
-  // Rows of the earlier beats that a later column pair needs are staged in
-  // flops, which works because the beats of one vector are not interleaved
-  // with those of another context.
+  // A word holds columns 2q and 2q+1, which the beat of pair q completes, so
+  // every beat is one write although the bus brings rows. Rows of earlier
+  // beats are staged once per engine, since beats of two vectors never mix.
   jsd_rval_t [R_STAGE_ROWS-1:0][NT_MAX-1:0] r_stage_r;  // [row][column]
   r_word_t                                  r_wr_data;
   r_word_t                                  r_rd_data;

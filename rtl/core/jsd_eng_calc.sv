@@ -159,8 +159,6 @@ module jsd_eng_calc
     end
   end
 
-  // Rows at and under the child hold real partial sums, which the
-  // specification bounds to the partial-sum width.
   // The shift-add products fit PROD_W only for a level index on the grid.
   a_code_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -171,25 +169,23 @@ module jsd_eng_calc
       (i_s2_valid && !i_s2_root) |-> (PAM_W + 1)'(i_s2_pair[0]) < (PAM_W + 1)'(1 << i_s2_code)
       && (PAM_W + 1)'(i_s2_pair[1]) < (PAM_W + 1)'(1 << i_s2_code));
 
+  typedef logic signed [R_W+PAM_W:0] product_t;  // two R x terms, with levels up to 63
+  typedef logic signed [PSUM_W:0] residual_t;
+
   logic [NT_MAX-1:0][1:0] s3_product_fits;
   logic [       1:0]      s3_residual_fits;
 
   always_comb begin
     for (int unsigned l = 0; l < NT_MAX; l++) begin
       for (int unsigned d = 0; d < 2; d++) begin
-        s3_product_fits[l][d] = s3_product_r[l][d] == wide_t'($signed(
-            (PROD_W + 1)'(s3_product_r[l][d])
-        ));
+        s3_product_fits[l][d] = s3_product_r[l][d] == wide_t'(product_t'(s3_product_r[l][d]));
       end
     end
     for (int unsigned d = 0; d < 2; d++) begin
-      s3_residual_fits[d] = s3_residual_r[d] == wide_t'($signed(
-          (PSUM_W + 1)'(s3_residual_r[d])
-      ));
+      s3_residual_fits[d] = s3_residual_r[d] == wide_t'(residual_t'(s3_residual_r[d]));
     end
   end
 
-  // A product is a sum of two PROD_W terms.
   a_product_fits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) s3_valid_r |-> s3_product_fits == '1);
 
@@ -197,6 +193,8 @@ module jsd_eng_calc
   a_residual_fits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) s3_valid_r |-> s3_residual_fits == '1);
 
+  // Rows at and under the child hold real partial sums, which the
+  // specification bounds to the partial-sum width.
   a_child_psum_fits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) s3_valid_r |-> (s3_fits | ~lanes_used(
       i_s3_child

@@ -265,10 +265,12 @@ module jsd_pen
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_upd_valid |-> i_upd_rank_q >= level_r[{i_upd_ctx, i_upd_level}].cursor);
 
-  // Removed pairs are tracked apart from the alive masks, so a cleared bit
-  // that came back on the same diagonal would be seen.
+`ifndef SYNTHESIS
+  // Removed pairs are tracked apart from the alive masks and the cursor, so
+  // a pair that came back on the same diagonal would be seen.
   logic [ENTRIES-1:0][PAM_MAX-1:0] removed_r;
   logic                            sel_left;
+  logic                            sel_removed;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -289,17 +291,24 @@ module jsd_pen
     end
   end
 
-  assign sel_left = left_r[{i_sel_ctx, i_sel_level}];
+  assign sel_left    = left_r[{i_sel_ctx, i_sel_level}];
+  assign sel_removed = removed_r[{i_sel_ctx, i_sel_level}][sel_rank_i];
 
   a_removed_not_returned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (sel_left && o_sel_found) |-> !removed_r[{i_sel_ctx, i_sel_level}][sel_rank_i]);
+      (sel_left && o_sel_found) |-> !sel_removed);
+`endif
 
   for (genvar e = 0; e < ENTRIES; e++) begin : g_next_diag
+    logic stepped;  // outcome moved this entry to its next diagonal
+    logic off_grid;
+
+    assign stepped = upd_hit[e] && upd_rest == '0
+        && !(i_enter_valid && e == int'({i_enter_ctx, i_enter_level}));
+    assign off_grid = (level_r[e].alive & ~grid_mask(level_r[e].diag, level_r[e].code)) != '0;
+
     a_next_mask_on_grid :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        (upd_hit[e] && upd_rest == '0 && !(i_enter_valid && e == int'({i_enter_ctx, i_enter_level})))
-        |=> (level_r[e].alive & ~grid_mask(level_r[e].diag, level_r[e].code)) == '0);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) stepped |=> !off_grid);
   end
 
 endmodule
