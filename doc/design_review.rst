@@ -26,8 +26,9 @@ First review
      - H and y are separate streams with separate buffers and credits. y
        waits in the y buffer of ``jsd_qhy``. H runs ahead by as many groups
        as there are free slots.
-     - Utilization measurement at the operating point (mm) and a check that
-       several matrices are in the QR at once. Not run yet.
+     - ``top_util_4x4_16`` measures 96.6% engine utilization at the
+       operating point. ``unit_qrd_rate4x4`` keeps several matrices in the
+       QR at once at one per 8 cycles.
    * - R2. The same job with one burst per record: H and y of a group sit at
        different addresses, so bursts are 4 beats and 16 outstanding bursts
        hold only 64 beats, 0.32 beat per cycle at 200-cycle latency against
@@ -35,8 +36,9 @@ First review
      - high
      - Each stream issues full 16-beat bursts that span records, with its
        own ID and credits, giving about 170 beats in flight.
-     - Read-bandwidth measurement with 200-cycle memory latency, and the
-       utilization measurement. Not run yet.
+     - ``unit_dma_rate`` measures 0.95 read beats per cycle at a fixed
+       200-cycle latency, all bursts 16 beats. ``top_util_4x4_16`` as
+       above.
    * - R3. Per-engine staging: at budget 32 a vector staged behind full
        searches starts at about cycle 132 while the next one, staged on an
        engine with a short search, starts at about 53 and must then wait
@@ -45,9 +47,9 @@ First review
      - high
      - No staging. The oldest vector goes to the first context that frees,
        and only when no older unreleased vector has a later deadline.
-     - Latency-bound checker on every vector of every top-level test, a
-       directed job of budget 1024 or unbounded followed by budget 32, and
-       an assertion that grants are in order. Not run yet.
+     - The latency-bound checker runs on every vector of every top-level
+       test. ``top_back_to_back`` puts a budget-1024 job ahead of a
+       budget-32 job. ``jsd_disp`` asserts in-order allocation.
    * - R4. nt=2 nr=2 4096-QAM LLR output, budget 2, reuse 16: the output runs
        at about 0.44 to 0.59 vectors per cycle and the ROB fills, so a new
        vector has about 63 records ahead of it, 107 to 143 cycles of output
@@ -55,8 +57,8 @@ First review
      - high
      - ``jsd_disp`` also admits a vector only when the output queued ahead
        of it drains within its window at the assumed output rate.
-     - Directed small-budget, large-record test with 25% write ready low and
-       the latency-bound checker. Not run yet.
+     - ``top_bound_small_budget`` (2x2 4096-QAM LLR, budget 2, reuse 16,
+       25% ready low) passes with a largest latency of 55 cycles against 72.
    * - R5. Jobs A and B in flight, A gets SLVERR: clearing everything loses
        B, and clearing A alone leaves its slot counts and ROB entries stuck,
        so a few errors hang the block.
@@ -64,9 +66,10 @@ First review
      - Errors and abort act per job. Every record carries its ring index,
        killed records pass through and release their resources in order, an
        end-of-job marker frees the rest and retires the job.
-     - Error responses on an H read, a y read and a write of A with B in
-       flight (B checked bit-exact), repeated past 64 slots, and abort with
-       48 vectors in flight and the ROB full. Not run yet.
+     - ``top_err_h_read``, ``top_err_y_read`` and ``top_err_write`` (the
+       job after the failing one checked bit-exact), ``top_err_many``
+       (twelve failing jobs of eight matrices, past 64 slots, then two good
+       jobs) and ``top_abort_full`` (abort with 48 searches in flight).
    * - R6. nt=2 nr=2 4096-QAM hard, unbounded: a small nonzero diagonal
        saturates a fixed-point reciprocal, the slice lands several levels off
        and the staircase removes the ML point.
@@ -74,31 +77,34 @@ First review
      - The reciprocal is normalized (mantissa and shift) and the slice is
        corrected exactly, so rank order is metric order. A zero diagonal
        makes every level tie, with p0 = 0.
-     - Near-singular and zero columns at 4096-QAM checked against the
-       exhaustive fixed-point search. Not run yet.
+     - ``top_singular`` and ``top_corner_4096`` with unbounded budgets,
+       hard decisions checked against the exhaustive search. The engine
+       tests ``unit_eng_edge`` and ``eng_bringup_edge`` add zero diagonals.
    * - R7. nt=8 nr=9 passed every listed check, and ``budget=inf`` failed the
        range check under any encoding.
      - high
      - nr must lie in nt to 8, every field is checked against its datapath,
        and 0xFFFF encodes an unbounded budget, exempt from the range check.
-     - A bad descriptor between two good jobs for each rule, and unbounded
-       jobs in the accuracy runs. Not run yet.
+     - ``top_bad_<rule>``, one test per rule with a bad descriptor between
+       two good jobs, and unbounded jobs in ``top_nt2_unbounded`` and
+       ``model_llr_accuracy``.
    * - R8. One 16-QAM level with (1,0) over the level radius: the first mask
        rule kept (1,1), (1,2) and (1,3) alive, spending budget on pairs that
        the staircase removes.
      - medium
      - next[i] = A(i) and A(i-1) with off-grid neighbours alive, in the RTL,
        the model and the proofs.
-     - Hand-worked level in the model's self-test and in the engine test,
-       and a proof that no visited pair lies in a removed quadrant. Not run
-       yet.
+     - The hand-worked level in ``model_selftest`` and in the engine tests,
+       the simulation assertion ``a_removed_not_returned`` of ``jsd_pen``,
+       and the staircase proof of ``doc/formal.rst``.
    * - R9. The stream build carries at most one 64-bit beat per cycle, 0.25
        vectors per cycle at 4x4 reuse 4, so it can never queue 48 vectors at
        the operating point.
      - medium
      - Utilization is measured on the mm build. The stream build's figure is
        reported beside it as ingress-limited, in the known-issues list.
-     - Utilization runs on both builds. Not run yet.
+     - The mm figure comes from ``top_util_4x4_16``. The stream build is
+       not written yet, so its figure is not measured (a known issue).
 
 Second review
 -------------
@@ -120,16 +126,19 @@ Second review
        killed job's slots only after that marker has left ``jsd_qrd``, and
        the job's entry in the reorder buffer, and so its retirement, waits
        for that.
-     - Kill during QR, followed by a job checked bit-exact. Not run yet.
+     - ``unit_hbuf_kills`` and ``unit_hbuf_slow_qr`` kill jobs while their
+       matrices are in staging or in a slow QR and check that no slot is
+       freed early. ``top_err_h_read`` and ``top_err_many`` check the next
+       jobs bit-exact.
    * - S2. A killed job retires while write bursts it sent with strobes on
        are still unanswered. Firmware reuses the buffer and the late writes
        land in it.
      - high
      - A killed job retires only after every write burst it issued has its
        response, like a normal job.
-     - Abort with a slow write-response path and a memory model that
-       commits on acceptance, checking that no write of the job lands after
-       its retirement. Not run yet.
+     - ``unit_dma_kill`` and ``unit_dma_random_kill`` fail a retirement
+       with any write response outstanding. ``top_err_write`` and
+       ``top_abort_mid`` run it at the top level.
    * - S3. Stream build: a job aborted mid-input leaves the source still
        sending its beats, so either the next job is killed by the order
        check or its beats are discarded, and the killed job's packet never
@@ -146,8 +155,9 @@ Second review
      - The specification requires the reset to be asserted with the reset
        of the attached AXI path, or the block to be idle (abort, then BUSY
        low) before a reset of the block alone.
-     - Reset in mid-traffic with the memory model reset too, then a job
-       checked bit-exact. Not run yet.
+     - ``top_reset_mid`` and ``top_reset_full`` reset the block and the
+       memory model together in mid-traffic and then check new jobs
+       bit-exact. ``unit_dma_reset`` does the same at the unit.
    * - S5. A fixed binary point for the 18-bit R: full-scale 4-QAM columns
        need every bit as integer, while correctly scaled 8x8 4096-QAM
        channels (components about 32) leave R rounded at 2^-7 relative, far
@@ -156,8 +166,9 @@ Second review
      - Every matrix is normalized by a power of two before the QR (the
        matrix exponent). R and ybar are held at that scale, and the exponent
        goes to the LLR scaling, where it cancels.
-     - QR residual measured on small-scale 8x8 channels in the model's
-       self-test and the QR unit test. Not run yet.
+     - ``model_selftest`` measures a worst residual of 0.38 x 2^-12 over
+       random, full-scale and small-scale (components about 32) channels.
+       The QR unit tests measure 2^-13.4 on the RTL's outputs.
    * - S6. 8x8 4096-QAM LLR, budget 128, 48 idle contexts: the 48th vector
        is granted at about cycle 141 with 282 output beats ahead, which fit
        its window if draining started at the grant. Nothing can leave before
@@ -167,5 +178,6 @@ Second review
      - A grant is made only if the latest search end among the vector and
        every older unreleased one, plus the transfer of every unsent result
        up to and including its own, falls within its deadline.
-     - Directed 8x8 4096-QAM budget-128 test with the latency-bound checker.
-       Not run yet.
+     - The directed case runs in the ``jsd_disp`` unit tests. Every vector
+       leaves at least 21 cycles inside its bound, while the same test with
+       admission switched off in a copy misses by up to 154 cycles.

@@ -222,11 +222,13 @@ unless noted:
 
 * ``tb_apb``, ``tb_axi``, ``tb_axi_faults`` and ``tb_trace`` pass, also with
   ``SIM=verilator``.
-* Every top-level test in the list passes on the current RTL except
-  ``top_ring_wrap``, ``top_ring_wrap_2x2`` and ``top_many_jobs_1x1``. In all
-  three, the block stops launching jobs after about 50 small jobs
-  (``CONS_IDX`` stays at 0x32 or 0x35) with the AXI ports idle. They are
-  listed as known issues.
+* Every top-level test in the list passes on the current RTL.
+  ``top_ring_wrap``, ``top_ring_wrap_2x2`` and ``top_many_jobs_1x1`` first
+  failed: the block stopped launching after about 50 small jobs, once
+  through a ring-distance compare evaluated one bit too wide in
+  ``jsd_csr`` and once through end markers that were counted but never
+  released in the admission check of ``jsd_disp``. Both were fixed and the
+  three tests now pass.
 * ``top_util_4x4_16`` measured an engine utilization of 96.6% against the
   90% target (``make test TESTS=top_util_4x4_16``).
 * Every unbounded-budget vector of the scenarios agrees with the exhaustive
@@ -251,3 +253,21 @@ What has not been run:
 * The protocol checker's concurrent assertions have not been shown to fire
   on a planted fault.
 * The stream build has no top-level testbench yet.
+
+Stream build test plan
+----------------------
+
+The stream build is not written yet. Its top-level tests will reuse the
+generator with an AXI-Stream source and sink in place of the memory model,
+and will cover these cases beside the ones of the mm build:
+
+* a job aborted in the middle of its input while the source goes on
+  sending it, followed by a job checked bit-exact (the killed job's beats
+  are discarded through its ``tlast`` beat);
+* a source that stops at the abort and sends the next job at once;
+* a malformed record (wrong kind, wrong subcarrier, ``tlast`` early or
+  missing), which kills only its own job;
+* a killed job whose output packet was partly sent, closed by one beat
+  with ``tkeep`` = 0 and ``tlast``;
+* the utilization run of the mm build, reported as ingress-limited.
+
