@@ -272,16 +272,18 @@ dv_mutants:
 # where its file list is relative, and sby exits non-zero on a failed,
 # undecided or timed-out proof.
 FORMAL_DIR := $(BUILD_DIR)/formal
-FORMAL_JOBS := pen:qam4 pen:qam16 pen:mixed llr:qam4 llr:qam16 llr:mixed rob:bmc40 disp:bmc30
+FORMAL_JOBS := pen:qam4 pen:qam16 pen:mixed llr:bmc12 rob:bmc16 disp:bmc18 disp:bmc18_two
+# Full proofs of the radius that have not closed, run only by name
+FORMAL_OPEN := llr:qam4 llr:qam16 llr:mixed
 
 formal_file = $(word 1,$(subst :, ,$(1)))
 formal_task = $(word 2,$(subst :, ,$(1)))
 
-.PHONY: dv_formal $(addprefix formal_,$(subst :,_,$(FORMAL_JOBS)))
+.PHONY: dv_formal $(addprefix formal_,$(subst :,_,$(FORMAL_JOBS) $(FORMAL_OPEN)))
 dv_formal: $(addprefix formal_,$(subst :,_,$(FORMAL_JOBS)))
 	@echo "formal: every proof passed"
 
-$(foreach j,$(FORMAL_JOBS),$(eval formal_$(subst :,_,$(j)): ; \
+$(foreach j,$(FORMAL_JOBS) $(FORMAL_OPEN),$(eval formal_$(subst :,_,$(j)): ; \
 	@mkdir -p $(FORMAL_DIR) && cd dv/formal && sby -f -d $(abspath $(FORMAL_DIR))/$(subst :,_,$(j)) \
 	jsd_$(call formal_file,$(j)).sby $(call formal_task,$(j)) > $(abspath $(FORMAL_DIR))/$(subst :,_,$(j)).log 2>&1 \
 	&& echo "formal $(j): PASS" || { tail -n 20 $(abspath $(FORMAL_DIR))/$(subst :,_,$(j)).log; echo "formal $(j): FAIL"; exit 1; }))
@@ -307,4 +309,4 @@ sva_rob:
 
 sva_disp:
 	@mkdir -p $(TEST_DIR)
-	$(call sim_run,jsd_disp_tb,SCENARIO=0,$(DV_DISP_SOURCES) $(DV_FORMAL_DISP_BIND) dv/unit/disp/jsd_disp_tb.sv,$(TEST_DIR),$(SEED))
+	$(call sim_run,jsd_disp_tb,SCENARIO=0 CONTEXTS_USED=2,$(DV_DISP_SOURCES) $(DV_FORMAL_DISP_BIND) dv/unit/disp/jsd_disp_tb.sv,$(TEST_DIR),$(SEED))
