@@ -310,3 +310,10 @@ sva_rob:
 sva_disp:
 	@mkdir -p $(TEST_DIR)
 	$(call sim_run,jsd_disp_tb,SCENARIO=0 CONTEXTS_USED=2,$(DV_DISP_SOURCES) $(DV_FORMAL_DISP_BIND) dv/unit/disp/jsd_disp_tb.sv,$(TEST_DIR),$(SEED))
+
+# One engine instead of twelve, on the back-to-back scenario
+.PHONY: top_one_engine
+top_one_engine:
+	@mkdir -p $(TEST_DIR)
+	$(DV_GEN) $(DV_CASES)/back_to_back.scn --seed $(SEED) -o $(TEST_DIR)/test.tst
+	$(call sim_run,jsd_tb_top,ENGINES=1 TEST_FILE=\"$(TEST_DIR)/test.tst\",$(DV_TOP_SOURCES),$(TEST_DIR),$(SEED))

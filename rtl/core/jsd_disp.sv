@@ -473,7 +473,7 @@ module jsd_disp
         c_beat_r <= c_beat_r + 1'b1;
       end
       if (grant) begin
-        c_engine_r <= ENG_W'(ctx_index[CTX_INDEX_W-1:CTX_W]);
+        c_engine_r <= ENG_W'(ctx_index >> CTX_W);
         c_ctx_r    <= ctx_index[CTX_W-1:0];
       end
     end
@@ -541,7 +541,7 @@ module jsd_disp
   always_comb begin
     int row;
     beat                 = '0;
-    beat.engine          = grant ? ENG_W'(ctx_index[CTX_INDEX_W-1:CTX_W]) : c_engine_r;
+    beat.engine          = grant ? ENG_W'(ctx_index >> CTX_W) : c_engine_r;
     beat.ctx             = grant ? ctx_index[CTX_W-1:0] : c_ctx_r;
     beat.pair            = beat_index;
     beat.first           = beat_index == '0;
