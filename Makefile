@@ -43,7 +43,8 @@ help:
 	@echo "make synth      synthesize and time the whole build, per-unit counts in the report"
 	@echo "make synth-units   synthesize and time each unit alone (UNIT=NAME... for some)"
 	@echo "make pnr        lay out each unit alone (UNIT=NAME... for some)"
-	@echo "make coverage formal mutants model   not yet available"
+	@echo "make mutants    apply every mutant of dv/mutants/mutants.tsv to a copy and run its test"
+	@echo "make coverage formal model   not yet available"
 	@echo ""
 	@echo "VARIANT=mm|stream (now $(VARIANT)), SIM=default|verilator (now $(SIM)),"
 	@echo "SEED=N for a single test rule, TESTS=NAME,... to run some tests of a list,"
@@ -141,7 +142,13 @@ pnr:
 	echo "pnr: equivalence of the routed netlists and the netlist test are not written yet"; \
 	exit 1
 
+# MUTANTS
+# Survivors recorded in the table are listed known issues. Any other mutant
+# that is not killed fails the run.
+mutants:
+	@$(PYTHON) -B dv/mutants/run.py --jobs $(JOBS) --ci
+
 # NOT YET AVAILABLE
-coverage formal mutants model:
+coverage formal model:
 	@echo "make $@: not yet available"
 	@exit 1

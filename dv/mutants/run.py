@@ -1,7 +1,7 @@
 #!/usr/bin/env python3
 """Apply each mutant of mutants.tsv to a copy of the tree and run its test there.
 
-Usage: run.py [--ids M01,M07] [--jobs N] [--record]
+Usage: run.py [--ids M01,M07] [--jobs N] [--record] [--ci]
 
 Every mutant gets its own copy under build/mutants/<id>/, taken from one
 snapshot of the tree. The mutated file must still pass slang on the mm
@@ -107,6 +107,8 @@ def main():
     parser.add_argument("--ids", help="comma-separated mutant ids")
     parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     parser.add_argument("--record", action="store_true", help="write the results into the table")
+    parser.add_argument("--ci", action="store_true",
+                        help="pass while every mutant is killed or is a recorded survivor")
     args = parser.parse_args()
 
     rows = read_table()
@@ -160,6 +162,24 @@ def main():
                 row["result"] = results[row["id"]][0]
         write_table(rows)
         write_rst(rows)
+    if args.ci:
+        # A survivor already recorded in the table is a listed known issue.
+        # Anything else that is not a kill, or a check that could not run,
+        # fails.
+        recorded = {row["id"]: row.get("result", "") for row in rows}
+        failed = []
+        for identity, (outcome, _) in results.items():
+            if outcome == "killed":
+                continue
+            if outcome == "survived" and recorded.get(identity) == "survived":
+                print(f"{identity} survives, listed as a known issue")
+                continue
+            failed.append(f"{identity} {outcome}")
+        if failed:
+            print("mutants: " + ", ".join(failed))
+            return 1
+        print("mutants: every mutant is killed or a listed survivor")
+        return 0
     return 0 if counts.get("survived", 0) == 0 and counts.get("error", 0) == 0 else 1
 
 
