@@ -44,7 +44,8 @@ help:
 	@echo "make synth-units   synthesize and time each unit alone (UNIT=NAME... for some)"
 	@echo "make pnr        lay out each unit alone (UNIT=NAME... for some)"
 	@echo "make mutants    apply every mutant of dv/mutants/mutants.tsv to a copy and run its test"
-	@echo "make coverage formal model   not yet available"
+	@echo "make formal     SymbiYosys proofs of the enumerator, radius, reorder buffer and dispatch"
+	@echo "make coverage model   not yet available"
 	@echo ""
 	@echo "VARIANT=mm|stream (now $(VARIANT)), SIM=default|verilator (now $(SIM)),"
 	@echo "SEED=N for a single test rule, TESTS=NAME,... to run some tests of a list,"
@@ -148,7 +149,11 @@ pnr:
 mutants:
 	@$(PYTHON) -B dv/mutants/run.py --jobs $(JOBS) --ci
 
+# FORMAL
+# Proofs are outside CI. Their depths and results are in doc/formal.rst.
+formal: dv_formal
+
 # NOT YET AVAILABLE
-coverage formal model:
+coverage model:
 	@echo "make $@: not yet available"
 	@exit 1

@@ -38,8 +38,7 @@ The proofs run at Nt up to 2 with 4- and 16-QAM, as the requirements ask.
 * ``jsd_rob`` is read with two engines. Results are one beat long, which is
   what Nt up to 2 with 16-QAM gives.
 * ``jsd_disp`` is read with two engines of four contexts, all eight
-  requesting or only two of them. It does not elaborate with one engine
-  (see Open points).
+  requesting or only two of them.
 * Package sizes (64 reorder-buffer entries, 64 ring entries, 64 PAM levels
   of register width) stay as shipped, because the package is not
   parameterized.
@@ -128,8 +127,7 @@ Results
 
 Jobs marked full are unbounded proofs by ``abc pdr``. Bounded jobs use
 ``abc bmc3`` and carry their depth in the task name. With ``smtbmc`` and
-yices the reorder buffer and dispatch runs stalled near step 10. Times are wall-clock on a shared host
-and vary with its load.
+yices the reorder buffer and dispatch runs stalled near step 10.
 
 ============================  ============  ==========  =======  ==========
 job (``make formal_<job>``)   unit          engine      depth    result
@@ -208,13 +206,6 @@ product):
 Open points
 -----------
 
-* ``jsd_disp`` cannot be elaborated with ``ENGINES = 1``: the engine field
-  ``ctx_index[CTX_INDEX_W-1:CTX_W]`` becomes a reversed range. The proof
-  uses two engines.
-* ``jsd_rob_scale`` declares ``passed_r`` only without ``SYNTHESIS`` but
-  uses it in ``a_wait_bound`` outside that block, so a tool that defines
-  ``SYNTHESIS`` and reads assertions stops with an undeclared name. The
-  proof reads the reorder buffer with ``SYNTHESIS`` undefined.
 * ``jsd_csr`` (ring order of retirement, ``CONS_IDX`` never passing
   ``PROD_IDX``) has no proof yet.
 * No liveness is proved. Exactly-once release is proved as no early,

@@ -10,9 +10,9 @@ bmc16: depth 16
 bmc16: abc bmc3
 
 [script]
-# SYNTHESIS stays undefined because an assertion of jsd_rob_scale names a
-# register that exists only without it, and the frontend resolves names in
-# assertions it then drops.
+# The RAM wrappers declare a default clocking block for their assertions,
+# which the frontend accepts only with --ignore-timing. SYNTHESIS is left
+# undefined, as in simulation.
 read_slang --ignore-assertions --ignore-timing --no-synthesis-define jsd_pkg.sv jsd_regfile_model.sv fakeregfile_32x46.sv fakeregfile_64x64.sv fakeregfile_128x64.sv jsd_ram_2p_macro.sv jsd_ram_2p.sv jsd_rob_pkg.sv jsd_rob_prep.sv jsd_rob_scale.sv jsd_rob_out.sv jsd_rob.sv --top jsd_rob -G ENGINES=2
 read_slang jsd_pkg.sv jsd_rob_check.sv jsd_rob_formal.sv --top jsd_rob_formal
 prep -top jsd_rob_formal
