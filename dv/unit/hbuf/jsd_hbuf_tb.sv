@@ -549,4 +549,23 @@ module jsd_hbuf_tb
     $finish;
   end
 
+  // ASSERTIONS
+  // Job end requests taken and not yet answered.
+  int jobend_open;
+
+  always @(posedge clk) begin
+    if (!rst_n) jobend_open <= 0;
+    else jobend_open <= jobend_open + int'(jobend_valid && jobend_ready) - int'(jobend_done_valid);
+  end
+
+  a_quiet_in_reset :
+  assert property (@(posedge clk) !rst_n |=> !(alloc_ready || hbeat_ready || qin_valid
+      || qout_ready || qhreq_ready || qhrsp_valid || rreq_ready || rrsp_valid || jobend_ready
+      || jobend_done_valid || singular_valid))
+  else fail("a valid or ready is high in reset");
+
+  a_jobend_done_answers :
+  assert property (@(posedge clk) disable iff (!rst_n) jobend_done_valid |-> jobend_open > 0)
+  else fail("job end done with no job end outstanding");
+
 endmodule
