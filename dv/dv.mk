@@ -317,3 +317,9 @@ top_one_engine:
 	@mkdir -p $(TEST_DIR)
 	$(DV_GEN) $(DV_CASES)/back_to_back.scn --seed $(SEED) -o $(TEST_DIR)/test.tst
 	$(call sim_run,jsd_tb_top,ENGINES=1 TEST_FILE=\"$(TEST_DIR)/test.tst\",$(DV_TOP_SOURCES),$(TEST_DIR),$(SEED))
+
+# MUTANT EQUIVALENCE
+# Outside CI. Every job stops after its own SymbiYosys time limit.
+.PHONY: mutants_equiv
+mutants_equiv:
+	$(PYTHON) -B dv/mutants/equiv/run_equiv.py $(if $(IDS),--ids $(IDS))
