@@ -38,12 +38,37 @@ Features not built yet
   ``rtl/jsd_stream.f`` does not build and ``make lint``, ``make elab`` and
   ``make test VARIANT=stream`` skip it. Its utilization figure, which the
   design review expects to be ingress-limited, is not measured.
-* ``make coverage`` is not written. ``make formal`` and ``make mutants``
-  are outside CI, and the SymbiYosys proofs cover only a part of the
-  properties planned in ``doc/formal.rst``.
-* No test in the list starts from a random initial state. Runs from a
-  random state were made by hand on several unit and top-level tests and
-  passed.
+* ``make coverage`` is not written.
+* ``make formal`` runs outside CI. The pair enumerator has full proofs.
+  The radius (depth 12), the reorder buffer (depth 16) and dispatch
+  (depth 18) have bounded proofs only, the full radius proof did not close
+  in 26 minutes, and ``jsd_csr`` has no proof. Release exactly once is
+  proved as no early, duplicate or out-of-order release, without
+  liveness.
+
+Mutants
+-------
+
+``make mutants`` (in CI) kills 19 of the 30 mutants of
+``dv/mutants/mutants.rst``. One survivor is waived and ten are listed here
+until each has a test or a proof of equivalence. The miter jobs of
+``make mutants_equiv`` decided none of them within their time limit.
+
+* M21 (``jsd_disp``) is waived. It changes the reset value of the trace
+  subcarrier field, which the specification defines only while
+  ``o_trc_disp_valid`` is high.
+* M02 (``jsd_disp_adm``) is observably different. It needs all 64 reorder
+  buffer entries allocated behind an unbounded vector, after which bounded
+  vectors are never admitted. No test reaches that state yet.
+* M10 (``jsd_rob_scale``) reads as different for hard output with an odd
+  nt, but ``top_workload_3x3_64`` (nt = 3, hard) did not catch it either.
+* M05 (``jsd_rob_prep``), M07 (``jsd_hbuf_stage``), M08 (``jsd_qhy``), M12
+  (``jsd_eng``), M18 (``jsd_csr``), M27 (``jsd_llr``) and M29
+  (``jsd_eng_res``) are equivalent at their unit's ports by reading. The
+  arguments are in ``dv/mutants/equiv/README.rst`` and the tool proofs
+  are undecided.
+* M31 (``jsd_dma_hfetch``), drawn to replace M22 whose line was rewritten,
+  is not yet classified.
 
 Weaknesses
 ----------

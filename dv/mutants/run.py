@@ -171,8 +171,8 @@ def main():
         for identity, (outcome, _) in results.items():
             if outcome == "killed":
                 continue
-            if outcome == "survived" and recorded.get(identity) == "survived":
-                print(f"{identity} survives, listed as a known issue")
+            if outcome == "survived" and recorded.get(identity) in ("survived", "waived"):
+                print(f"{identity} survives, recorded as {recorded[identity]}")
                 continue
             failed.append(f"{identity} {outcome}")
         if failed:
