@@ -122,7 +122,7 @@ module jsd_hbuf_tb
   int killed_jobs = 0;
   int singular_seen = 0;
   bit mover_done = 1'b0;
-  int job_base = 0;  // ring index of the first job of a session
+  int job_base = 0;  // ring index of the first job of a run
 
   group_c qr_expect[$];  // matrices and markers the QR must see, in order
   group_c qr_pipe[$];  // in the QR stub
