@@ -126,18 +126,9 @@ module jsd_dma_hfetch
   logic                    req_fire;
   logic                    issue_end;
 
-  assign avail   = alloc_beats_r - issued_r;
-  assign to_page = PAGE_COUNT_W'(PAGE_BEATS) - PAGE_COUNT_W'(addr_r[PAGE_W-1:BEAT_OFFSET_W]);
-
-  always_comb begin
-    beats = BEATS_W'(BURST_MAX);
-    if (to_page < PAGE_COUNT_W'(beats)) begin
-      beats = BEATS_W'(to_page);
-    end
-    if (avail < HBEATS_W'(beats)) begin
-      beats = BEATS_W'(avail);
-    end
-  end
+  assign avail = alloc_beats_r - issued_r;
+  assign to_page = beats_to_page(addr_r[PAGE_W-1:BEAT_OFFSET_W]);
+  assign beats = read_burst_beats(to_page, 32'(avail));
 
   // A short burst waits while groups are still being granted, so that the
   // bursts stay long. It goes out once allocation is over or has stalled with

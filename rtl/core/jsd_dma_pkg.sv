@@ -16,6 +16,25 @@ package jsd_dma_pkg;
   localparam int unsigned PAGE_BEATS = PAGE_BYTES / AXI_STRB_W;
   localparam int unsigned PAGE_COUNT_W = $clog2(PAGE_BEATS + 1);
 
+  // READ BURST LENGTH
+  function automatic logic [PAGE_COUNT_W-1:0] beats_to_page(
+      logic [PAGE_W-BEAT_OFFSET_W-1:0] beat_in_page);
+    return PAGE_COUNT_W'(PAGE_BEATS) - PAGE_COUNT_W'(beat_in_page);
+  endfunction
+
+  function automatic logic [BEATS_W-1:0] read_burst_beats(logic [PAGE_COUNT_W-1:0] to_page,
+                                                          logic [31:0] left);
+    logic [BEATS_W-1:0] beats;
+    beats = BEATS_W'(BURST_MAX);
+    if (to_page < PAGE_COUNT_W'(beats)) begin
+      beats = BEATS_W'(to_page);
+    end
+    if (left < 32'(beats)) begin
+      beats = BEATS_W'(left);
+    end
+    return beats;
+  endfunction
+
   // READ BURST IN ISSUE ORDER, OR THE END OF A JOB
   typedef struct packed {
     logic [JOB_W-1:0]   job;

@@ -54,17 +54,8 @@ module jsd_dma_yfetch
   logic                    req_fire;
   logic                    issue_end;
 
-  assign to_page = PAGE_COUNT_W'(PAGE_BEATS) - PAGE_COUNT_W'(addr_r[PAGE_W-1:BEAT_OFFSET_W]);
-
-  always_comb begin
-    beats = BEATS_W'(BURST_MAX);
-    if (to_page < PAGE_COUNT_W'(beats)) begin
-      beats = BEATS_W'(to_page);
-    end
-    if (left_r < YBEATS_W'(beats)) begin
-      beats = BEATS_W'(left_r);
-    end
-  end
+  assign to_page = beats_to_page(addr_r[PAGE_W-1:BEAT_OFFSET_W]);
+  assign beats = read_burst_beats(to_page, 32'(left_r));
 
   assign o_req_valid = active_r && !done_r && !stop && left_r != '0 && cmd_room
       && CREDIT_W'(beats) <= credits_r;
