@@ -16,6 +16,8 @@ set sdc        [setting SYNTH_SDC]
 set out_dir    [setting SYNTH_OUT_DIR]
 set cell_libs  [setting SYNTH_CELL_LIBS]
 set macro_libs [setting SYNTH_MACRO_LIBS]
+set lefs       [setting SYNTH_LEFS]
+set wire_rc    [setting SYNTH_WIRE_RC none]
 set dont_use   [setting SYNTH_DONT_USE]
 set keep       [setting SYNTH_KEEP none]
 set keep_ports [setting SYNTH_KEEP_PORTS none]
@@ -34,6 +36,14 @@ set_thread_count $threads
 # The cells come first because the first library sets the time unit (ps).
 read_liberty -dont_use $dont_use $cell_libs
 read_liberty $macro_libs
+
+# LAYOUT ESTIMATE
+# Without LEF the estimate falls back to a default wire and guesses resistance
+# from the cell sizes. The layout's own RC script sets the wire per um.
+read_lef $lefs
+if {$wire_rc ne "none"} {
+  source $wire_rc
+}
 
 # DESIGN
 set macros {}

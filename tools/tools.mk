@@ -69,6 +69,13 @@ SYNTH_CELL_LIBS = $(addprefix $(SYNTH_LIB_DIR)/asap7sc7p5t_, \
 	SIMPLE_RVT_SS_nldm_211120.lib.gz)
 SYNTH_MACRO_LIBS = $(sort $(wildcard $(SYNTH_LIB_DIR)/fake*.lib))
 SYNTH_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+
+# The layout estimate takes the routing layers and cell sizes from the
+# platform's LEF, the wire RC from its RC script, as layout does.
+SYNTH_LEF_DIR = $(PLATFORM_DIR)/lef
+SYNTH_LEFS = $(SYNTH_LEF_DIR)/asap7_tech_1x_201209.lef $(SYNTH_LEF_DIR)/asap7sc7p5t_28_R_1x_220121a.lef \
+	$(patsubst $(SYNTH_LIB_DIR)/%.lib,$(SYNTH_LEF_DIR)/%.lef,$(SYNTH_MACRO_LIBS))
+SYNTH_WIRE_RC = $(PLATFORM_DIR)/setRC.tcl
 SYNTH_THREADS ?= $(JOBS)
 
 # With SYNTH_WRITE_STAGES=1 the run also writes the inner stages that guide
@@ -91,7 +98,8 @@ synth_design = mkdir -p $(4) && \
 	$(if $(SYNTH_KEEP_PORTS),SYNTH_KEEP_PORTS="$(SYNTH_KEEP_PORTS)") \
 	$(if $(SYNTH_PROVABLE),SYNTH_PROVABLE=1) \
 	SYNTH_CELL_LIBS="$(SYNTH_CELL_LIBS)" SYNTH_MACRO_LIBS="$(SYNTH_MACRO_LIBS)" \
-	SYNTH_DONT_USE="$(SYNTH_DONT_USE)" \
+	SYNTH_DONT_USE="$(SYNTH_DONT_USE)" SYNTH_LEFS="$(SYNTH_LEFS)" \
+	$(if $(SYNTH_WIRE_RC),SYNTH_WIRE_RC=$(SYNTH_WIRE_RC)) \
 	$(GATESYN) tools/synth.tcl > $(4)/synth.log 2>&1 \
 	|| { tail -20 $(4)/synth.log; echo "synthesis of $(1) failed, log in $(4)/synth.log"; exit 1; }
 
