@@ -25,11 +25,20 @@ macros, the worst setup slack and the worst paths with their logic depth
 gives the worst endpoint under each unit instance. Both targets fail when a
 setup slack is negative, after writing the reports.
 
-The slack is that of the static timing report, with ideal clocks and wires
-estimated by fan-out, before any repair. The summary also gives the synthesis
-tool's own estimate after layout, which adds a clock tree and buffers at the
-ports and sizes for them. That estimate is the more optimistic of the two, and
-we do not sign off on it.
+Synthesis reads the platform's technology LEF, its RVT cell LEF, the LEF of
+every macro and the wire RC figures that layout uses. The synthesis builds the
+netlist against its own estimate of the layout (wire loads from a rough
+placement, a clock tree, buffers at the ports and on wide nets), and these
+files set the wires of that estimate. Runs made before the LEF was read took
+a default wire, so their netlists and slacks do not compare with later runs.
+
+The slack of the summary, which both targets check, is that of the static
+timing report. It takes the clock as ideal, times the netlist before any
+repair, and gives each net a wire that grows with its fan-out and with the
+area of the whole netlist. The LEF does not change it. The summary also gives
+the slack of the synthesis estimate, which is close to zero in most runs,
+because the synthesis spends time to spare on area. Neither is the layout's
+figure, and section "Synthesis and layout timing" compares the three.
 
 Layout
 ------
@@ -106,14 +115,12 @@ same SDC with an ideal clock, where the reference pin changes nothing.
 Results
 -------
 
-The figures come from runs on the RTL as it stood in the tree during each
-run. The unit figures were taken by each unit's last ``make synth-units``
-run on its final RTL. Where the unit run's cell count was not kept, the
-count of the full run is given and marked.
+Every figure below was taken with synthesis reading the LEF, on the RTL as it
+stood in the tree during each run. Figures from before the LEF was read are
+not comparable and are left out.
 
-Each unit alone (``make synth-units``, slow corner, 2,778 ps). Cell counts
-marked "full run" are those of the unit's instance in the ``make synth`` run
-below, because the unit run's count was not kept.
+Each unit alone (``make synth-units``, ``VARIANT=stream`` for ``jsd_sif``,
+slow corner, 2,778 ps):
 
 .. list-table::
    :header-rows: 1
@@ -124,67 +131,72 @@ below, because the unit run's count was not kept.
      - Macros
      - Worst slack (ps)
    * - ``jsd_csr``
-     - 10,159 (full run)
-     - 1,755
+     - 9,612
+     - 1,754
      - 1
-     - +108.4
+     - +104.8
    * - ``jsd_dma``
-     - 32,198
+     - 32,138
      - 7,505
      - 10
-     - +195.6
+     - +139.5
    * - ``jsd_hbuf``
-     - 15,055 (full run)
-     - 2,244
+     - 12,447
+     - 2,242
      - 18
-     - +462.8
+     - -41.6
    * - ``jsd_qrd``
-     - 488,853
+     - 488,801
      - 112,847
      - 145
-     - +78.5
+     - +9.0
    * - ``jsd_qhy``
-     - 78,664 (full run)
-     - 19,424
+     - 78,174
+     - 19,440
      - 8
-     - +155.3
+     - +109.8
    * - ``jsd_disp``
-     - 29,007 (full run)
-     - 8,578
+     - 29,913
+     - 8,705
      - 0
-     - +87.8
+     - +81.6
    * - ``jsd_eng`` (one of 12)
-     - 170,883
+     - 169,927
      - 29,225
      - 21
-     - -70.1
+     - -10.7
    * - ``jsd_rob``
-     - 73,630 (full run)
-     - 14,281
+     - 74,780
+     - 14,350
      - 12
-     - +131.9
+     - +112.2
    * - ``jsd_sif`` (stream build)
-     - 17,847
+     - 17,882
      - 4,663
      - 8
-     - +143.0
+     - +163.4
 
-``jsd_dma``, ``jsd_qrd``, ``jsd_disp`` and ``jsd_sif`` were not changed in
-the last round and keep their earlier figures. Every unit but the engine
-meets the clock alone. The engine's remaining misses are the slice compares
-in S1 into the candidate radius gates of ``jsd_llr`` (-70.1 ps), the S4
-compare into the enumerator's level state (-41.9 ps) and the result
-buffer's beat counter (-5.8 ps). Eleven engine runs of nearly the same
-logic ranged from -51.3 to -177.5 ps, because the synthesis fills the slack
-of its own layout estimate with ripple-carry chains that its timing report
-then rates slower (see the engine notes, section Synthesis). The ``jsd_rob``
-multiply alone measured +293.9, +135.1 and +131.9 ps in three runs.
+Every unit but ``jsd_hbuf`` and the engine meets the clock alone. The worst
+paths are:
 
-The whole mm build (``make synth``, run on the merged RTL of this round)
-has 2,763,579 cells, 517,092 registers and 446 macros, with a worst slack of
--281.2 ps in ``g_engine[3]`` from ``u_pen.s2_rank_i_r`` to
-``u_pen.s3_step_r`` (44 cells deep). The run did not relax its clock.
-Per instance:
+- ``jsd_hbuf``: -41.6 ps from ``i_qout[4832]`` to ``ready_r[49]``, and
+  -29.5 ps from the same input to the address pins of the first macro of
+  ``u_q_ram``. One AND3 drives 36 pins on this path, a net that synthesis
+  leaves to layout to buffer and its report times unbuffered. Layout buffers
+  it, and each of the 326 endpoints that miss in synthesis keeps +821.7 ps
+  or more after the clock tree (section "Synthesis and layout timing"). The
+  run without LEF gave +462.8 ps.
+- ``jsd_eng``: 63 endpoints, 37 candidate gates of ``jsd_llr`` from
+  ``u_slice.s1_diag_r`` (down to -10.7 ps) and 26 bits of the enumerator's
+  level state from ``u_calc.o_s4_cost`` (down to -7.7 ps). In layout every
+  one of them keeps +282.7 ps or more after the clock tree.
+
+The whole mm build (``make synth``, with ``SYNTH_THREADS=4``) has 2,783,066
+cells, 517,092 registers and 446 macros, with a worst slack of -309.8 ps in
+``g_engine[10]`` from ``u_pen.s2_rank_i_r[0]`` to ``u_pen.s3_step_r[23]``
+(51 cells deep). The run did not relax its clock. It took 19 minutes and
+9.1 GB. It was made on the RTL before this round's engine changes. Per
+instance:
 
 .. list-table::
    :header-rows: 1
@@ -195,65 +207,68 @@ Per instance:
      - Macros
      - Worst slack (ps)
    * - ``u_csr``
-     - 10,159
+     - 10,090
      - 1,755
      - 1
-     - +529.8
+     - +507.6
    * - ``u_dma``
-     - 32,384
+     - 32,540
      - 7,512
      - 10
-     - +223.1
+     - +134.8
    * - ``u_hbuf``
-     - 15,055
+     - 15,084
      - 2,244
      - 18
-     - +370.7
+     - +327.0
    * - ``u_qrd``
-     - 490,873
+     - 489,939
      - 112,863
      - 145
-     - +105.5
+     - +52.0
    * - ``u_qhy``
-     - 78,664
+     - 80,084
      - 19,424
      - 8
-     - +239.2
+     - +212.7
    * - ``u_disp``
-     - 29,294
+     - 29,364
      - 8,453
      - 0
-     - +370.5
+     - +652.2
    * - ``g_engine[*].u_eng`` (12)
-     - 2,031,774
+     - 2,049,469
      - 350,508
      - 252
-     - -97.2 to -281.2
+     - -131.0 to -309.8
    * - ``u_rob``
-     - 73,630
+     - 74,750
      - 14,281
      - 12
-     - +9.9
+     - +165.4
    * - top level
      - 1,746
      - 52
      - 0
-     - +166.9
+     - +144.2
 
-Every instance but the engines meets the clock in the full run. The reset
-input now reaches each unit and engine through a registered copy in
-``jsd_top``, which removed the reset paths that failed before, and the ring's
-region sizes, the Q^H products and the 1/sigma^2 multiply were split over
-more stages. ``u_rob`` keeps only 9.9 ps.
+Every instance but the engines meets the clock in the full run. The twelve
+engines miss by 131.0 to 309.8 ps, on four kinds of path:
 
-The engines miss by 97 to 281 ps here, against 70 ps alone. Eight of the
-twelve fail on the quadrature rank of the pair above, which the enumerator
-forms in S3 from the registered in-phase rank before the zig-zag step
-(``u_pen.s2_rank_i_r`` to ``u_pen.s3_step_r``, 43 to 51 cells deep). Alone
-that path was not among the worst. The others fail on the slice estimate
-into the candidate gates of ``jsd_llr``, on the child u sums into
-``u_calc`` and on the cost into the clip level of ``jsd_llr``. The previous
-full run gave -408.6 ps with 2,746,243 cells.
+- the quadrature rank of the pair above, formed in S3 of ``jsd_pen`` from
+  the registered in-phase rank (``u_pen.s2_rank_i_r`` to
+  ``u_pen.s3_step_r``), in ``g_engine[1]``, ``[3]``, ``[4]``, ``[6]``,
+  ``[8]`` and ``[10]``;
+- the child u sums into ``u_calc.o_s3_child_u`` from ``s2_u_neg_r``, in
+  ``g_engine[0]`` and ``[2]``;
+- the minus term into ``u_calc.s3_minus_r`` from ``s2_minus_neg_r``, in
+  ``g_engine[5]``, ``[7]`` and ``[9]``;
+- the candidate gates into ``u_llr.s3_cand_part_r``, in ``g_engine[11]``.
+
+Alone the engine misses by 10.7 ps. Without wire loads the engines of this
+run time at +297.4 to +398.4 ps and the engine alone at +347.8 ps, so the
+difference is the wire that the synthesis report gives each net by the area
+of the whole netlist (section "Synthesis and layout timing").
 
 Layout results
 --------------
@@ -428,6 +443,229 @@ The layouts above were made from the RTL as it stood before this round's
 timing changes to ``jsd_eng``, ``jsd_csr``, ``jsd_rob``, ``jsd_qhy``,
 ``jsd_hbuf`` and the reset copies of ``jsd_top``. Those units have not been
 laid out again since.
+
+Synthesis and layout timing
+---------------------------
+
+Synthesis and layout disagreed by several hundred picoseconds, in both
+directions. In earlier runs the engine missed by 183.8 ps in synthesis and met by 242.8 ps
+when routed, and the QR met by 78.5 ps in synthesis and missed by 462.3 ps
+after global routing. We traced the gap on four units under the LEF settings
+above. Each was synthesized with ``make synth-units`` and its netlist laid out
+by the stock flow with the committed config, as ``make pnr`` runs it, on 2
+cores: ``jsd_csr`` to the end, ``jsd_eng`` and ``jsd_hbuf`` to global
+routing, and ``jsd_qrd`` to detailed placement. The layout figures are the
+flow's own worst slack in each stage report (WC corner). Single endpoints
+were timed by hand with the flow's timer on each stage's database, with the
+flow's settings. Up to placement the layout takes the clock as ideal, and
+from placement on it times wires by its placement estimate.
+
+Both timers read the same Liberty views and agree when wires are left out.
+On the engine's netlist before the LEF change, the synthesis report with
+every wire load taken out and the layout's timer before the floorplan both
+give +331.4 ps. Every difference below comes from wires, from the buffers
+and sizes that layout adds, and from the clock tree.
+
+Reading the LEF and the RC figures changed these figures of the estimate,
+and no other. They are the same in every unit and in the full run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Without LEF
+     - With LEF and RC
+   * - Wire capacitance (fF/um)
+     - 0.160
+     - 0.173
+   * - Wire resistance (kohm/um)
+     - 0.057
+     - 0.032
+   * - Wire load per sink (fF)
+     - 0.177
+     - 0.192
+   * - Wire load per um of rough placement (fF)
+     - 0.149
+     - 0.162
+
+The runs without LEF were made with the previous synthesis script on the same
+RTL. ``jsd_csr`` went from +108.4 to +104.8 ps, ``jsd_eng`` from -70.1 to
+-10.7 ps, ``jsd_hbuf`` from +462.8 to -41.6 ps and ``jsd_qrd`` from +78.5 to
++9.0 ps. Worst setup slack of each stage, in ps:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Synthesis
+     - Synthesis estimate
+     - Floorplan
+     - Placement
+     - Clock tree
+     - Global routing
+     - Routed
+   * - ``jsd_csr``
+     - +104.8
+     - +8.2
+     - +227.6
+     - +202.6
+     - +239.9
+     - +251.7
+     - +264.4
+   * - ``jsd_eng``
+     - -10.7
+     - +0.1
+     - +347.8
+     - +118.9
+     - +157.0
+     - +230.1
+     - not run
+   * - ``jsd_hbuf``
+     - -41.6
+     - +659.8
+     - +266.1
+     - +558.5
+     - +623.8
+     - +640.7
+     - not run
+   * - ``jsd_qrd``
+     - +9.0
+     - +1.0
+     - +443.2
+     - -343.7
+     - not run
+     - not run
+     - not run
+
+The floorplan figure of ``jsd_qrd`` follows the flow's first timing repair,
+which sized up the drivers of its widest nets. Before it, with these nets as
+synthesis left them, the layout's timer gave -2,419.3 ps. The other units
+needed no repair there.
+
+The same endpoints in both timers, in ps:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Endpoint (start)
+     - Synthesis
+     - Floorplan
+     - Placement
+     - Clock tree
+   * - ``jsd_csr``
+     - ``o_irq`` (``i_rst_n``)
+     - +104.8
+     - +227.6
+     - +282.4
+     - +287.8
+   * - ``jsd_csr``
+     - ``count_r[162]`` (``i_perf_visit[0]``)
+     - +149.5
+     - +311.8
+     - +202.6
+     - +241.9
+   * - ``jsd_eng``
+     - ``u_llr.s2_cand_gate_r[17]`` (``u_slice.s1_diag_r[2]``)
+     - -10.7
+     - +380.0
+     - +445.5
+     - +346.9
+   * - ``jsd_eng``
+     - ``u_pen.level_r[2413]`` (``u_calc.o_s4_cost[24]``)
+     - -7.7
+     - +486.6
+     - +501.4
+     - +543.6
+   * - ``jsd_eng``
+     - ``u_calc.o_s3_child_u[29]`` (``s2_u_neg_r[12]``)
+     - +9.1
+     - +431.6
+     - +247.6
+     - +191.1
+   * - ``jsd_eng``
+     - ``o_res_valid`` (``i_rst_n``)
+     - +353.8
+     - +400.0
+     - +118.9
+     - +157.0
+   * - ``jsd_hbuf``
+     - ``ready_r[49]`` (``i_qout[4832]``)
+     - -41.6
+     - +309.5
+     - +1,058.6
+     - +1,078.2
+   * - ``jsd_hbuf``
+     - ``u_stage.room_r``
+     - +506.7
+     - +696.3
+     - +558.5
+     - +623.8
+   * - ``jsd_qrd``
+     - ``exponent_r[0][0]`` (``u_load.place_first_r``)
+     - +9.0
+     - +985.8
+     - +498.9
+     - not run
+   * - ``jsd_qrd``
+     - ``o_qout[1135]`` (``out_tag_r[1]``)
+     - +641.7
+     - +888.8
+     - -343.7
+     - not run
+   * - ``jsd_qrd``
+     - ``o_qout_valid``
+     - +436.1
+     - +449.9
+     - -142.5
+     - not run
+
+What we read from these runs:
+
+- The synthesis report is pessimistic by 100 to 550 ps on the paths that it
+  rates worst inside a unit. Its wire grows with a net's fan-out and with
+  the area of the whole netlist, while the adder chains and compares that it
+  rates worst are placed close together. The 63 endpoints of the engine that miss in
+  synthesis (the slice compares into the candidate gates of ``jsd_llr``, the
+  cost into the enumerator's level state) keep +282.7 to +543.6 ps after the
+  clock tree.
+- It is optimistic where layout spreads logic or pins over a large die. The
+  QR's die is 651 um a side because of its 145 macros, and its 4,845-bit
+  output bus leaves from a select on ``out_tag_r``. After placement 64
+  endpoints miss, all output ports (63 bits of ``o_qout`` and
+  ``o_qout_valid``), down to -343.7 ps, where synthesis gives every bit of
+  ``o_qout`` +388.5 ps or more. Every register and macro endpoint of the QR
+  keeps +347.8 ps or more. The engine's path from the reset input to
+  ``o_res_valid`` also loses 235 ps against synthesis once it is placed.
+- Where synthesis leaves a wide net to layout, its report times that net
+  unbuffered. In ``jsd_hbuf`` an AND3 drives 36 pins, mostly macro
+  addresses, which the report rates at -41.6 ps and layout, once it has
+  buffered the net, at +1,058.6 ps. The estimate counts the buffers and gives
+  +659.8 ps.
+- The estimate keeps almost no slack in most units, because the synthesis
+  spends what is left on area, so it does not rank paths either.
+
+The engines' worst slacks are -131.0 to -309.8 ps in the full run and
+-10.7 ps alone, although the logic is the same. The netlists built in the full run are not slower: without
+wires its twelve engines time at +297.4 to +398.4 ps, and the engine alone at
++347.8 ps. The loss is the report's wire, which follows the area of the whole
+netlist (476,616 um² in the full run, 25,120 um² for one engine). We read the
+engine's netlist of the run without LEF back as written and timed it without
+a new synthesis. The slice compares into the candidate gates gave -71.8 ps
+alone, -157.1 ps as one of four copies in one netlist and -176.3 ps as one of
+sixteen (402,214 um², close to the full run). The full run's estimate uses
+the same figures as the unit's, the reach of inputs across the die (0.9)
+included, and only its clock tree is deeper (321 ps against 240 ps). Its
+latest paths lie in the engines' result buffers, with 0.8 to 5.0 ps to spare.
+The reach is therefore not the cause.
+
+We keep the LEF and the RC figures, which set the estimate from the PDK, and
+change no figure of the estimate. Each unit is laid out alone, so the unit
+runs of ``make synth-units`` are the synthesis figures that compare with
+layout, and the per-instance slacks of ``make synth`` carry the extra wire of
+the full area. Timing is signed off in layout. The synthesis targets still
+fail on a negative slack, and their misses are listed as known issues with
+the layout figure beside them where we have one.
 
 Equivalence and netlist test results
 ------------------------------------
