@@ -116,6 +116,16 @@ if {![regexp -line {^Path from .* slack (\S+)$} $estimate -> estimate_slack]} {
 if {![regexp -line {^Module \S+: period ([\d.]+)} $estimate -> period]} {
   error "layout estimate report has no period"
 }
+set wire_figures {}
+foreach figure {wire_capacitance wire_resistance wire_per_sink wire_per_um} {
+  if {![regexp -line "^Figures .* $figure (\\S+)" $estimate -> value]} {
+    error "layout estimate report has no $figure"
+  }
+  lappend wire_figures $value
+}
+if {![regexp -line {^Figures .*\(a tree of ([\d.]+) ps} $estimate -> clock_tree]} {
+  error "layout estimate report has no clock tree"
+}
 
 # SUMMARY
 
@@ -124,6 +134,9 @@ puts $summary "design $top, [results_value $results cells] cells,\
   [results_value $results registers] registers, worst slack\
   [format %.1f [results_value $results {worst slack}]] ps at [format %.0f $period] ps\
   ([format %.1f $estimate_slack] ps by the layout estimate)"
+lassign $wire_figures wire_capacitance wire_resistance wire_per_sink wire_per_um
+puts $summary "layout estimate: wire $wire_capacitance fF and $wire_resistance kohm per um,\
+  load $wire_per_sink fF per sink and $wire_per_um fF per um, clock tree $clock_tree ps"
 puts $summary ""
 puts $summary [format "%-28s %8s %10s %7s  %s" module cells registers macros instances]
 dict for {module figures} $counts {
