@@ -453,8 +453,7 @@ when routed, and the QR met by 78.5 ps in synthesis and missed by 462.3 ps
 after global routing. We traced the gap on four units under the LEF settings
 above. Each was synthesized with ``make synth-units`` and its netlist laid out
 by the stock flow with the committed config, as ``make pnr`` runs it, on 2
-cores: ``jsd_csr`` to the end, ``jsd_eng`` and ``jsd_hbuf`` to global
-routing, and ``jsd_qrd`` to detailed placement. The layout figures are the
+cores: ``jsd_csr`` to the end and the other three to global routing. The layout figures are the
 flow's own worst slack in each stage report (WC corner). Single endpoints
 were timed by hand with the flow's timer on each stage's database, with the
 flow's settings. Up to placement the layout takes the clock as ideal, and
@@ -533,8 +532,8 @@ RTL. ``jsd_csr`` went from +108.4 to +104.8 ps, ``jsd_eng`` from -70.1 to
      - +1.0
      - +443.2
      - -343.7
-     - not run
-     - not run
+     - -15.9
+     - +116.3
      - not run
 
 The floorplan figure of ``jsd_qrd`` follows the flow's first timing repair,
@@ -606,19 +605,19 @@ The same endpoints in both timers, in ps:
      - +9.0
      - +985.8
      - +498.9
-     - not run
+     - +493.7
    * - ``jsd_qrd``
      - ``o_qout[1135]`` (``out_tag_r[1]``)
      - +641.7
      - +888.8
      - -343.7
-     - not run
+     - +595.6
    * - ``jsd_qrd``
-     - ``o_qout_valid``
+     - ``o_qout_valid`` (``i_rst_n``)
      - +436.1
      - +449.9
      - -142.5
-     - not run
+     - -15.9
 
 What we read from these runs:
 
@@ -635,8 +634,13 @@ What we read from these runs:
   endpoints miss, all output ports (63 bits of ``o_qout`` and
   ``o_qout_valid``), down to -343.7 ps, where synthesis gives every bit of
   ``o_qout`` +388.5 ps or more. Every register and macro endpoint of the QR
-  keeps +347.8 ps or more. The engine's path from the reset input to
-  ``o_res_valid`` also loses 235 ps against synthesis once it is placed.
+  keeps +347.8 ps or more. The repair in the clock tree step (1,277 buffers,
+  5,698 cells resized) takes every bit of ``o_qout`` back above +292 ps, and
+  after global routing the QR has no negative endpoint (+116.3 ps, on
+  ``o_qout_valid`` from the reset input). The earlier -462.3 ps was on the
+  netlist made without LEF, which we did not lay out again. The engine's
+  path from the reset input to ``o_res_valid`` also loses 235 ps against
+  synthesis once it is placed.
 - Where synthesis leaves a wide net to layout, its report times that net
   unbuffered. In ``jsd_hbuf`` an AND3 drives 36 pins, mostly macro
   addresses, which the report rates at -41.6 ps and layout, once it has
