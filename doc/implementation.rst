@@ -448,16 +448,17 @@ Synthesis and layout timing
 ---------------------------
 
 Synthesis and layout disagreed by several hundred picoseconds, in both
-directions. In earlier runs the engine missed by 183.8 ps in synthesis and met by 242.8 ps
-when routed, and the QR met by 78.5 ps in synthesis and missed by 462.3 ps
-after global routing. We traced the gap on four units under the LEF settings
-above. Each was synthesized with ``make synth-units`` and its netlist laid out
-by the stock flow with the committed config, as ``make pnr`` runs it, on 2
-cores: ``jsd_csr`` to the end and the other three to global routing. The layout figures are the
-flow's own worst slack in each stage report (WC corner). Single endpoints
-were timed by hand with the flow's timer on each stage's database, with the
-flow's settings. Up to placement the layout takes the clock as ideal, and
-from placement on it times wires by its placement estimate.
+directions. In earlier runs the engine missed by 183.8 ps in synthesis and met
+by 242.8 ps when routed, and the QR met by 78.5 ps in synthesis and missed by
+462.3 ps after global routing. We traced the gap on four units under the LEF
+settings above. Each was synthesized with ``make synth-units`` and its netlist
+laid out by the stock flow with the committed config, as ``make pnr`` runs it,
+on 2 cores: ``jsd_csr`` to the end and the other three to global routing. The
+layout figures are the flow's own worst slack in each stage report (WC
+corner). Single endpoints were timed by hand with the flow's timer on each
+stage's database, with the flow's settings. Up to placement the layout takes
+the clock as ideal, and from placement on it times wires by its placement
+estimate.
 
 Both timers read the same Liberty views and agree when wires are left out.
 On the engine's netlist before the LEF change, the synthesis report with
@@ -622,9 +623,9 @@ The same endpoints in both timers, in ps:
 What we read from these runs:
 
 - The synthesis report is pessimistic by 100 to 550 ps on the paths that it
-  rates worst inside a unit. Its wire grows with a net's fan-out and with
-  the area of the whole netlist, while the adder chains and compares that it
-  rates worst are placed close together. The 63 endpoints of the engine that miss in
+  rates worst inside a unit. Its wire grows with a net's fan-out and with the
+  area of the whole netlist, while the adder chains and compares that it rates
+  worst are placed close together. The 63 endpoints of the engine that miss in
   synthesis (the slice compares into the candidate gates of ``jsd_llr``, the
   cost into the enumerator's level state) keep +282.7 to +543.6 ps after the
   clock tree.
@@ -649,19 +650,19 @@ What we read from these runs:
 - The estimate keeps almost no slack in most units, because the synthesis
   spends what is left on area, so it does not rank paths either.
 
-The engines' worst slacks are -131.0 to -309.8 ps in the full run and
--10.7 ps alone, although the logic is the same. The netlists built in the full run are not slower: without
-wires its twelve engines time at +297.4 to +398.4 ps, and the engine alone at
-+347.8 ps. The loss is the report's wire, which follows the area of the whole
-netlist (476,616 um² in the full run, 25,120 um² for one engine). We read the
-engine's netlist of the run without LEF back as written and timed it without
-a new synthesis. The slice compares into the candidate gates gave -71.8 ps
-alone, -157.1 ps as one of four copies in one netlist and -176.3 ps as one of
-sixteen (402,214 um², close to the full run). The full run's estimate uses
-the same figures as the unit's, the reach of inputs across the die (0.9)
-included, and only its clock tree is deeper (321 ps against 240 ps). Its
-latest paths lie in the engines' result buffers, with 0.8 to 5.0 ps to spare.
-The reach is therefore not the cause.
+The engines' worst slacks are -131.0 to -309.8 ps in the full run and -10.7 ps
+alone, although the logic is the same. The netlists built in the full run are
+not slower: without wires its twelve engines time at +297.4 to +398.4 ps, and
+the engine alone at +347.8 ps. The loss is the report's wire, which follows
+the area of the whole netlist (476,616 um² in the full run, 25,120 um² for one
+engine). We read the engine's netlist of the run without LEF back as written
+and timed it without a new synthesis. The slice compares into the candidate
+gates gave -71.8 ps alone, -157.1 ps as one of four copies in one netlist and
+-176.3 ps as one of sixteen (402,214 um², close to the full run). The full
+run's estimate uses the same figures as the unit's, the reach of inputs across
+the die (0.9) included, and only its clock tree is deeper (321 ps against 240
+ps). Its latest paths lie in the engines' result buffers, with 0.8 to 5.0 ps
+to spare. The reach is therefore not the cause.
 
 We keep the LEF and the RC figures, which set the estimate from the PDK, and
 change no figure of the estimate. Each unit is laid out alone, so the unit
