@@ -40,12 +40,25 @@ pnr-equiv:
 # engine twelve times at about 2.7 million cells, which is more than the
 # simulator can run at gate level in a useful time, and each engine netlist
 # is proved equal to its RTL by pnr-equiv. Everything else is at full size.
+# Each build runs one of its own top-level scenarios, and the reset check of
+# its own ports.
 NETLIST_ENGINES := 1
 NETLIST_SYNTH_DIR = $(SYNTH_DIR)/netlist_top
 NETLIST_DIR = $(BUILD_DIR)/$(VARIANT)/netlist
-NETLIST_SCENARIO := $(DV_CASES)/back_to_back.scn
-NETLIST_TB_SOURCES = $(DV_TB_COMMON) $(DV_TB)/jsd_tb_top.sv
 NETLIST_SOURCES = rtl/pkg/jsd_pkg.sv $(NETLIST_DIR)/jsd_top.v -f $(MACRO_MODELS)
+NETLIST_SCENARIO := $(DV_CASES)/back_to_back.scn
+
+ifeq ($(VARIANT),stream)
+NETLIST_GEN_OPTIONS := --build stream
+NETLIST_TB_TOP := jsd_tb_stream_top
+NETLIST_TB_SOURCES = $(DV_STREAM_TB_COMMON) $(DV_TB)/jsd_tb_stream_top.sv
+NETLIST_RESET_TB := jsd_netlist_stream_reset_tb
+else
+NETLIST_GEN_OPTIONS :=
+NETLIST_TB_TOP := jsd_tb_top
+NETLIST_TB_SOURCES = $(DV_TB_COMMON) $(DV_TB)/jsd_tb_top.sv
+NETLIST_RESET_TB := jsd_netlist_reset_tb
+endif
 
 # A simulation passes only if it exits with 0 and prints TEST PASSED.
 # $(1) name, $(2) command, $(3) log
@@ -61,15 +74,14 @@ pnr-netlist:
 	@status=0; \
 	$(MAKE) --no-print-directory pnr-netlist-test || status=1; \
 	$(MAKE) --no-print-directory pnr-netlist-reset || status=1; \
-	if [ $$status -ne 0 ]; then echo "pnr-netlist: failed"; exit 1; fi; \
-	echo "pnr-netlist: passed"
+	if [ $$status -ne 0 ]; then echo "pnr-netlist $(VARIANT): failed"; exit 1; fi; \
+	echo "pnr-netlist $(VARIANT): passed"
 
 # The engine keeps its ports, so that the testbench's engine monitors bind to
 # it as they do in the RTL.
 $(NETLIST_SYNTH_DIR)/jsd_top.v: SYNTH_KEEP_PORTS = jsd_eng
 $(NETLIST_SYNTH_DIR)/jsd_top.v: $(SYNTH_INPUTS)
-	@test "$(VARIANT)" = mm || { echo "pnr-netlist: not run, the netlist test has a testbench for the mm build only"; exit 1; }
-	@echo "synthesis of jsd_top with $(NETLIST_ENGINES) engine"
+	@echo "synthesis of the $(VARIANT) jsd_top with $(NETLIST_ENGINES) engine"
 	@rm -rf $(NETLIST_SYNTH_DIR); start=$$(date +%s); \
 	$(call synth_design,jsd_top,rtl/jsd_$(VARIANT).f,$(SYNTH_SDC),$(NETLIST_SYNTH_DIR),,3,ENGINES=$(NETLIST_ENGINES)); \
 	echo "synthesis of jsd_top took $$(( $$(date +%s) - start )) s"; \
@@ -89,13 +101,13 @@ $(NETLIST_DIR)/jsd_top.v: $(NETLIST_SYNTH_DIR)/jsd_top.v
 
 # One top-level test on the netlist, with results checked against the model
 pnr-netlist-test: $(NETLIST_DIR)/jsd_top.v
-	@$(DV_GEN) $(NETLIST_SCENARIO) --seed $(SEED) -o $(NETLIST_DIR)/test.tst
-	@$(call netlist_run,pnr-netlist test $(notdir $(basename $(NETLIST_SCENARIO))),\
-	  $(call sim_netlist,jsd_tb_top,ENGINES=$(NETLIST_ENGINES) TEST_FILE=\"$(NETLIST_DIR)/test.tst\",$(NETLIST_SOURCES) $(NETLIST_TB_SOURCES),$(SEED)),\
+	@$(DV_GEN) $(NETLIST_SCENARIO) $(NETLIST_GEN_OPTIONS) --seed $(SEED) -o $(NETLIST_DIR)/test.tst
+	@$(call netlist_run,pnr-netlist $(VARIANT) test $(notdir $(basename $(NETLIST_SCENARIO))),\
+	  $(call sim_netlist,$(NETLIST_TB_TOP),ENGINES=$(NETLIST_ENGINES) TEST_FILE=\"$(NETLIST_DIR)/test.tst\",$(NETLIST_SOURCES) $(NETLIST_TB_SOURCES),$(SEED)),\
 	  $(NETLIST_DIR)/test.log)
 
 # Reset from an unknown start, with every control output checked
 pnr-netlist-reset: $(NETLIST_DIR)/jsd_top.v
-	@$(call netlist_run,pnr-netlist reset,\
-	  $(call sim_netlist,jsd_netlist_reset_tb,ENGINES=$(NETLIST_ENGINES),$(NETLIST_SOURCES) dv/netlist/jsd_netlist_reset_tb.sv,$(SEED)),\
+	@$(call netlist_run,pnr-netlist $(VARIANT) reset,\
+	  $(call sim_netlist,$(NETLIST_RESET_TB),ENGINES=$(NETLIST_ENGINES),$(NETLIST_SOURCES) dv/netlist/$(NETLIST_RESET_TB).sv,$(SEED)),\
 	  $(NETLIST_DIR)/reset.log)
