@@ -4,7 +4,7 @@ module jsd_sif_in
   import jsd_sif_pkg::*;
 #(
     parameter int unsigned SKIP_MAX = 127,  // killed jobs whose input is still to come
-    parameter int unsigned Y_DEPTH  = 32    // y records queued towards the y path
+    parameter int unsigned Y_DEPTH  = 64    // y records queued towards the y path
 ) (
     input logic                  i_clk,
     input logic                  i_rst_n,
@@ -240,7 +240,9 @@ module jsd_sif_in
   // Y QUEUE
   // The H of a group enters the channel store, and the QR, only after the y
   // records of the group before it. The queue lets the input run ahead of
-  // the y path by that many records while the QR works.
+  // the y path by that many records while the QR works. At 4x4 and reuse 4
+  // about 80 records arrive within the QR's latency of 313 cycles, of which
+  // the y path itself holds 40, and 32 entries here stalled the input.
   logic      [WORD_W-1:0] y_words      [NR_MAX];  // the record with its last beat merged
   jsd_yrec_t              yout_nxt;
   logic                   y_push;
