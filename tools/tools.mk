@@ -53,7 +53,8 @@ COVERAGE_CCACHE ?= $(shell command -v ccache)
 sim_coverage = $(PYTHON) -B dv/cov/cov_run.py --builds $(COV_BUILD_DIR) \
 	--build-command "$(COVERAGE_BUILD)" --build-jobs $(COV_BUILD_JOBS) \
 	--top-build-jobs $(COV_TOP_BUILD_JOBS) \
-	--default-param jsd_tb_top:ENGINES=$(COV_ENGINES) --top $(1) $(addprefix --param ,$(2)) \
+	--default-param jsd_tb_top:ENGINES=$(COV_ENGINES) \
+	--default-param jsd_tb_stream_top:ENGINES=$(COV_STREAM_ENGINES) --top $(1) $(addprefix --param ,$(2)) \
 	--work $(4) --seed $(5) --rand-reset $(sim_start_verilator) -- $(3)
 
 sim_run = $(if $(filter coverage,$(SIM)),$(sim_coverage),$(if $(filter verilator,$(SIM)),$(sim_verilator),$(sim_poppy)))
