@@ -191,14 +191,19 @@ formal:
 	@$(MAKE) --no-print-directory -j$(JOBS) -Otarget dv_formal
 
 # COVERAGE
-# Line and branch coverage of the unit and top-level tests, with the test
-# plan's covergroups. A figure below the target is printed, and only a failed
-# test or an unreadable report fails the run.
+# Line and branch coverage of the unit and top-level tests of every shipped
+# build, with the test plan's covergroups, merged into one report. A figure
+# below the target is printed, and only a failed test or an unreadable report
+# fails the run. A test of the stream list with the rule and seed of an mm
+# test runs once.
+COV_BUILDS ?= $(BUILDS)
+COV_STREAM_ENGINES ?= 2
+
 coverage:
 	@COV_BUILD_JOBS=$(COV_BUILD_JOBS) COV_TOP_BUILD_JOBS=$(COV_TOP_BUILD_JOBS) START_VALUE=$(COV_START_VALUE) \
-	  $(PYTHON) -B dv/cov/coverage.py \
-	  --list dv/tests/$(VARIANT).list --variant $(VARIANT) --build-dir $(BUILD_DIR) \
-	  --jobs $(JOBS) --engines $(COV_ENGINES) --merge "$(COVERAGE_MERGE)" \
+	  $(PYTHON) -B dv/cov/coverage.py $(foreach b,$(COV_BUILDS),--build $(b)=dv/tests/$(b).list) \
+	  --build-dir $(BUILD_DIR) --jobs $(JOBS) --engines $(COV_ENGINES) \
+	  --stream-engines $(COV_STREAM_ENGINES) --merge "$(COVERAGE_MERGE)" \
 	  $(if $(TESTS),--only $(TESTS)) $(if $(REPORT_ONLY),--report-only)
 
 # EQUIVALENCE AND NETLIST TEST

@@ -101,12 +101,13 @@ def main():
     sources = [a for a in rest if not a.startswith("+")]
     plusargs = [a for a in rest if a.startswith("+")]
 
-    # The top-level testbench takes its test file as a plusarg here, so
-    # that every test of it shares one build.
+    # The top-level testbenches take their test file as a plusarg here, so
+    # that every test of a build shares one model.
+    top_level = args.top in ("jsd_tb_top", "jsd_tb_stream_top")
     params = []
     for text in args.param:
         name, value = parse_param(text)
-        if args.top == "jsd_tb_top" and name == "TEST_FILE":
+        if top_level and name == "TEST_FILE":
             plusargs.append(f"+test={value}")
         else:
             params.append((name, value))
@@ -120,7 +121,7 @@ def main():
     key = "\n".join([args.build_command, args.top] + [f"{n}={v}" for n, v in params] + sources)
     digest = hashlib.sha1(key.encode() + source_digest(sources)).hexdigest()[:12]
     build_dir = Path(args.builds) / f"{args.top}_{digest}"
-    if args.top == "jsd_tb_top":
+    if top_level:
         args.build_jobs = args.top_build_jobs
     build(args, build_dir, params, sources)
 

@@ -1,7 +1,8 @@
 #!/usr/bin/env python3
-"""Run the tests of a list for coverage, then merge and report the data."""
+"""Run the tests of every build's list for coverage, then merge and report the data."""
 
 import argparse
+import concurrent.futures
 import fnmatch
 import os
 import re
@@ -14,7 +15,7 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[2]
 sys.path.insert(0, str(ROOT / "dv"))
 
-from run_tests import ListError, read_list  # noqa: E402
+from run_tests import ListError, read_list, run_one  # noqa: E402
 
 TARGET = 90.0
 KNOWN_FILE = ROOT / "dv/cov/known.txt"
@@ -27,8 +28,10 @@ SKIPPED_RULES = {
     "top_one_engine": "needs a second top-level build, and its scenario runs in the coverage build",
 }
 
+# The first test of each of these rules starts its build at once.
+TOP_RULES = ("top_", "stream_")
+
 UNITS = ["csr", "dma", "hbuf", "qrd", "qhy", "disp", "pen", "eng", "llr", "rob", "sif", "top"]
-RESULT_LINE = re.compile(r"^(PASS|FAIL|KNOWN-PASS|KNOWN-FAIL)\s+(\S+)\s")
 POINT_LINE = re.compile(r"^C '(.*)' (\d+)$")
 
 
@@ -83,20 +86,41 @@ def read_exclusions():
     return rules
 
 
-def write_list(tests, known, path):
-    """Put one top-level test first, so that its long build starts at once."""
-    top = [t for t in tests if t["rule"].startswith("top_")]
-    rest = [t for t in tests if not t["rule"].startswith("top_")]
-    ordered = top[:1] + rest + top[1:]
-    lines = ["# test  rule  seed  timeout_s  [known  # reason]"]
-    for t in ordered:
-        line = f"{t['name']} {t['rule']} {t['seed']} {t['timeout']}"
-        if t["name"] in known:
-            line += f" known  # {known[t['name']]}"
-        elif t["known"]:
-            line += " known  # a known issue of the test list"
-        lines.append(line)
-    path.write_text("\n".join(lines) + "\n")
+def order_tests(tests):
+    """Put the first top-level test of each build first, so that the long builds start at once."""
+    first = []
+    for prefix in TOP_RULES:
+        match = next((t for t in tests if t["rule"].startswith(prefix)), None)
+        if match is not None:
+            first.append(match)
+    return first + [t for t in tests if t not in first]
+
+
+def run_tests(tests, known, args, cov_dir):
+    """Run the tests of every build in one pool and print a line for each."""
+    os.environ.update(COV_ENGINES=str(args.engines), COV_STREAM_ENGINES=str(args.stream_engines),
+                      COV_BUILD_DIR=str((cov_dir / "builds").resolve()))
+    results = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        futures = []
+        for t in tests:
+            runner = argparse.Namespace(build_dir=str(cov_dir), variant=t["build"], sim="coverage")
+            futures.append(pool.submit(run_one, dict(t, known=t["known"] or t["name"] in known),
+                                       runner))
+        for future in concurrent.futures.as_completed(futures):
+            result = future.result()
+            if result["passed"]:
+                word = "KNOWN-PASS" if result["known"] else "PASS"
+                note = ""
+            else:
+                word = "KNOWN-FAIL" if result["known"] else "FAIL"
+                reason = known.get(result["name"], "a known issue of the test list") \
+                    if result["known"] else result["reason"]
+                note = f", {reason}, log {result['log']}"
+            print(f"{word:10} {result['build']:6} {result['name']} ({result['seconds']:.1f} s{note})",
+                  flush=True)
+            results[result["name"]] = result
+    return results
 
 
 def parse_point(key):
@@ -239,9 +263,9 @@ def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
 
-def report(stats, groups, missed, rules, engines, out):
+def report(stats, groups, missed, rules, title, out):
     text = []
-    text.append(f"Coverage of the RTL, top-level build with {engines} engines and unit builds")
+    text.append(f"Coverage of the RTL, {title}, and unit builds")
     text.append("")
     text.append(f"{'unit':<10} {'lines':>15} {'%':>6} {'branches':>15} {'%':>6} {'excluded':>9}")
     total = dict(lines=0, lines_hit=0, branches=0, branches_hit=0, excluded=0)
@@ -284,19 +308,34 @@ def report(stats, groups, missed, rules, engines, out):
     unused = [r for r in rules if not r["points"]]
     for rule in unused:
         print(f"exclusion line {rule['line']} matched nothing: {rule['where']} | {rule['code']}")
+    below = [unit for unit in sorted(stats)
+             if percent(len(stats[unit]["lines_hit"]), len(stats[unit]["lines"])) < TARGET
+             or percent(stats[unit]["branches_hit"], stats[unit]["branches"]) < TARGET]
+    if below:
+        print(f"units below the {TARGET:.0f}% target: {', '.join(below)}")
     met = line_pct >= TARGET and branch_pct >= TARGET
     print(f"coverage: lines {line_pct:.1f}%, branches {branch_pct:.1f}%, target {TARGET:.0f}% "
           f"{'met' if met else 'NOT MET'}; report in {out}")
     return met
 
 
+def parse_build(text):
+    name, sep, path = text.partition("=")
+    if not sep or not name or not path:
+        raise argparse.ArgumentTypeError(f"expected NAME=LIST, not {text!r}")
+    return name, path
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--list", required=True)
-    parser.add_argument("--variant", required=True)
+    parser.add_argument("--build", action="append", type=parse_build, required=True,
+                        metavar="NAME=LIST", help="a build and its test list, in order")
     parser.add_argument("--build-dir", default="build")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
-    parser.add_argument("--engines", type=int, required=True)
+    parser.add_argument("--engines", type=int, required=True,
+                        help="engines of the mm top-level build")
+    parser.add_argument("--stream-engines", type=int, required=True,
+                        help="engines of the stream top-level build")
     parser.add_argument("--merge", required=True, help="command that merges coverage files")
     parser.add_argument("--build-allowance", type=int, default=3600,
                         help="seconds added to each test's time-out for a shared build")
@@ -306,57 +345,67 @@ def main():
     args = parser.parse_args()
 
     cov_dir = Path(args.build_dir) / "coverage"
-    run_dir = cov_dir / args.variant
     cov_dir.mkdir(parents=True, exist_ok=True)
+    builds = [name for name, _ in args.build]
     status = 0
     try:
         known = read_known()
         rules = read_exclusions()
-        tests = read_list(args.list)
-        if args.only:
-            wanted = set(args.only.split(","))
-            tests = [t for t in tests if t["name"] in wanted]
+
+        # A test of a later list with the rule and seed of an earlier one runs once.
         chosen = []
-        for t in tests:
-            reason = next((r for p, r in SKIPPED_RULES.items() if fnmatch.fnmatch(t["rule"], p)), None)
-            if reason:
-                print(f"SKIPPED    {t['name']} ({reason})")
-            else:
-                chosen.append(dict(t, timeout=t["timeout"] + args.build_allowance))
+        seen_runs = {}
+        for build, list_path in args.build:
+            tests = read_list(list_path)
+            if args.only:
+                wanted = set(args.only.split(","))
+                tests = [t for t in tests if t["name"] in wanted]
+            shared = 0
+            for t in tests:
+                reason = next((r for p, r in SKIPPED_RULES.items() if fnmatch.fnmatch(t["rule"], p)),
+                              None)
+                if reason:
+                    print(f"SKIPPED    {build:6} {t['name']} ({reason})")
+                elif (t["rule"], t["seed"]) in seen_runs:
+                    shared += 1
+                else:
+                    seen_runs[(t["rule"], t["seed"])] = build
+                    chosen.append(dict(t, build=build, timeout=t["timeout"] + args.build_allowance))
+            if shared:
+                print(f"coverage: {shared} tests of {list_path} run once, with the same rule and "
+                      f"seed, under an earlier list")
+        names = [t["name"] for t in chosen]
+        duplicates = sorted({n for n in names if names.count(n) > 1})
+        if duplicates:
+            raise CoverageError(f"test names used by two builds: {', '.join(duplicates)}")
         if not chosen:
             raise CoverageError("no test to run")
-        list_path = cov_dir / f"{args.variant}.list"
-        write_list(chosen, known, list_path)
+        chosen = order_tests(chosen)
 
-        results = {}
         if not args.report_only:
-            env = dict(os.environ, COV_ENGINES=str(args.engines),
-                       COV_BUILD_DIR=str((cov_dir / "builds").resolve()))
-            command = [sys.executable, "-B", str(ROOT / "dv/run_tests.py"), "--list", str(list_path),
-                       "--variant", args.variant, "--build-dir", str(cov_dir),
-                       "--jobs", str(args.jobs), "--sim", "coverage"]
-            process = subprocess.Popen(command, stdout=subprocess.PIPE, text=True, env=env)
-            for line in process.stdout:
-                print(line, end="", flush=True)
-                match = RESULT_LINE.match(line)
-                if match:
-                    results[match.group(2)] = match.group(1)
-            if process.wait() != 0:
+            results = run_tests(chosen, known, args, cov_dir)
+            failed = [r for r in results.values() if not r["passed"]]
+            unexpected = [r for r in failed if not r["known"]]
+            print(f"{len(results) - len(failed)} passed, {len(failed)} failed"
+                  + (f" ({len(failed) - len(unexpected)} of them known)" if failed else ""))
+            if unexpected:
                 status = 1
+            passed = {name for name, r in results.items() if r["passed"]}
         else:
             # An earlier run's verdict, read back from each test's log
+            passed = set()
             for t in chosen:
-                log = run_dir / "tests" / t["name"] / "run.log"
+                log = cov_dir / t["build"] / "tests" / t["name"] / "run.log"
                 text = log.read_text(errors="replace") if log.exists() else ""
-                passed = re.search(r"^TEST PASSED\s*$", text, re.MULTILINE) and \
-                    not re.search(r"^TEST FAILED", text, re.MULTILINE)
-                results[t["name"]] = "PASS" if passed else "FAIL"
+                if re.search(r"^TEST PASSED\s*$", text, re.MULTILINE) and \
+                        not re.search(r"^TEST FAILED", text, re.MULTILINE):
+                    passed.add(t["name"])
 
         data = []
         for t in chosen:
-            if results.get(t["name"]) not in ("PASS", "KNOWN-PASS"):
+            if t["name"] not in passed:
                 continue
-            path = run_dir / "tests" / t["name"] / "coverage.dat"
+            path = cov_dir / t["build"] / "tests" / t["name"] / "coverage.dat"
             if not path.exists():
                 print(f"coverage: {t['name']} passed but left no coverage data")
                 status = 1
@@ -365,12 +414,17 @@ def main():
         if not data:
             raise CoverageError("no coverage data")
 
-        merged = cov_dir / f"{args.variant}.dat"
+        tag = "_".join(builds)
+        merged = cov_dir / f"{tag}.dat"
         merge = shlex.split(args.merge) + [str(merged)] + [str(p) for p in data]
         if subprocess.call(merge, stdout=subprocess.DEVNULL) != 0 or not merged.exists():
             raise CoverageError("merging the coverage data failed")
 
-        measured = set(rtl_files(ROOT / "rtl" / f"jsd_{args.variant}.f"))
+        # The measured RTL is every file of the builds run, each point summed
+        # over the builds that compile it.
+        measured = set()
+        for build in builds:
+            measured |= set(rtl_files(ROOT / "rtl" / f"jsd_{build}.f"))
         points = read_points(merged)
         stats, groups, missed = summarize(points, measured, rules, Source())
         if not stats:
@@ -387,13 +441,19 @@ def main():
                     status = 1
         if not groups and any(t["rule"].startswith("top_") for t in chosen):
             raise CoverageError("the merged data holds no covergroup bin of the top-level tests")
-        report(stats, groups, missed, rules, args.engines, cov_dir / f"{args.variant}_report.txt")
+        engines = {"mm": args.engines, "stream": args.stream_engines}
+        title = ", ".join(f"{b} top with {engines.get(b, '?')} engines" for b in builds)
+        report(stats, groups, missed, rules, title, cov_dir / f"{tag}_report.txt")
         stamps = sorted((cov_dir / "builds").glob("*/built"))
         if stamps:
             seconds = {p.parent.name: int(p.read_text().split()[0]) for p in stamps}
-            top = max((v for k, v in seconds.items() if k.startswith("jsd_tb_top_")), default=0)
-            print(f"coverage: {len(seconds)} builds took {sum(seconds.values())} s together, "
-                  f"the top level {top} s")
+            tops = []
+            for top in ("jsd_tb_top", "jsd_tb_stream_top"):
+                built = [v for k, v in seconds.items() if k.startswith(top + "_")]
+                if built:
+                    tops.append(f"{top} {max(built)} s")
+            print(f"coverage: {len(seconds)} builds took {sum(seconds.values())} s together"
+                  + (f", the top levels {', '.join(tops)}" if tops else ""))
     except (OSError, ListError, CoverageError, ValueError, KeyError) as error:
         print(f"coverage: {error}")
         return 1
