@@ -469,22 +469,29 @@ Coverage
 --------
 
 ``make coverage`` runs the unit and top-level tests of ``dv/tests/mm.list``
-in Verilator with line, branch and covergroup coverage, merges the data of
-the tests that passed and prints the figures per unit. The simulator of
-``make test`` counts no line or branch coverage, so this is the only place
-where they are measured. Tests of the model alone and of the testbench
-components alone are skipped, since they simulate no RTL.
+and ``dv/tests/stream.list`` in Verilator with line, branch and covergroup
+coverage, merges the data of the tests that passed into one report and
+prints the figures per unit. The simulator of ``make test`` counts no line
+or branch coverage, so this is the only place where they are measured.
+Tests of the model alone and of the testbench components alone are skipped,
+since they simulate no RTL. A test of the stream list with the rule and
+seed of an mm test (the common modules and the QR and engine bring-up) runs
+once. ``COV_BUILDS=mm`` or ``COV_BUILDS=stream`` runs one list alone.
 
 A Verilator build of the 12-engine top level took about 55 minutes, so the
-top-level tests run here on a build with 2 engines (``COV_ENGINES``), beside
-the 12-engine build that ``make test`` runs in the simulator. In this build
-the ``inflight`` cover figure asks for the 8 contexts of the 2 engines in
-place of 48. ``top_one_engine`` is skipped, because it needs a second
-top-level build and its scenario runs in the 2-engine build anyway. Each
-testbench and parameter set is built once per run and shared by its tests,
-and the top-level testbench takes its test file as a plusarg there. Every
-variable starts at zero, except in the ``random_`` and ``ones_`` tests (see
-Start state).
+top-level tests run here on builds with 2 engines (``COV_ENGINES`` for the
+mm top, ``COV_STREAM_ENGINES`` for the stream top), beside the 12-engine
+builds that ``make test`` runs in the simulator. In the mm build the
+``inflight`` cover figure asks for the 8 contexts of the 2 engines in place
+of 48. The stream testbench top does not cap the figure yet, so
+``stream_abort_full`` and ``stream_reset_full`` fail here on it and are
+listed in ``dv/cov/known.txt``. ``top_one_engine`` is skipped, because it
+needs a third top-level build and its scenario runs in the 2-engine build
+anyway. Each testbench and parameter set is built once per run and shared
+by its tests, and both top-level testbenches take their test file as a
+plusarg there. The first test of each top-level build is started first, so
+that the two builds run side by side from the start. Every variable starts
+at zero, except in the ``random_`` and ``ones_`` tests (see Start state).
 
 How the figures are counted:
 
@@ -492,10 +499,14 @@ How the figures are counted:
   instruments, and branches are the arms of ``if``, ``case`` and ``?:``.
 * Each line and branch is summed over every instance and every build, so it
   counts as hit when any test hit it in any configuration.
-* The measured RTL is the file list ``rtl/jsd_mm.f``. The macro models are
-  not part of it.
-* The target is 90% of the lines and 90% of the branches. A figure below it
-  is printed and does not fail the run.
+* The measured RTL is the union of the file lists ``rtl/jsd_mm.f`` and
+  ``rtl/jsd_stream.f``. Lines that only one build compiles (the
+  ``JSD_STREAM`` parts of ``jsd_top``, ``jsd_csr`` and ``jsd_csr_ring``)
+  count in their unit like the others. The macro models are not part of
+  it.
+* The target is 90% of the lines and 90% of the branches, for the total
+  and for each unit. A figure below it is printed, with the units below it,
+  and does not fail the run.
 * The run fails when a test fails that is neither a known issue of the list
   nor listed in ``dv/cov/known.txt``, when a passed test left no data, when a module with procedural code was
   never elaborated, or when the merged data or a source line cannot be read.
@@ -592,6 +603,45 @@ load average of 50 to 73 and with the compiler cache filled by earlier
 runs, took 15 minutes (top-level build 847 s) and gave the same figures,
 now including ``top_cover_corners``. It has not been timed on an idle
 machine or on 2 cores.
+
+Stream units
+^^^^^^^^^^^^
+
+The stream list was first run alone, on its 54 tests that the mm list does
+not hold (``make coverage COV_BUILDS=stream JOBS=3 TESTS=...`` with those
+names). 52 passed, ``stream_abort_full`` and ``stream_reset_full`` failed as
+known (see above), and ``stream_util_4x4_16`` passed its run but is a known
+issue of the list. The units of the stream data mover measured:
+
+==============  ============  ======  ============  ======  ========
+unit            lines         %       branches      %       excluded
+                                                            points
+==============  ============  ======  ============  ======  ========
+``jsd_sif``     129 / 129     100.0   120 / 122     98.4    0
+==============  ============  ======  ============  ======  ========
+
+``jsd_sif`` counts ``jsd_sif``, ``jsd_sif_alloc``, ``jsd_sif_in`` and
+``jsd_sif_out``. It needs no exclusion. The two branches not hit are both in
+the state decision of ``jsd_sif_in``:
+
+* The hold in ``S_START`` of a killed job while the skip count is at
+  ``SKIP_MAX`` (127). The count rises by one for every killed or malformed
+  job whose input has not ended, so it takes 127 such jobs with no input
+  arriving, which no test does. It can be reached, because a killed job may
+  retire before its input is discarded and the ring can then take more.
+* ``S_HEND`` waiting for the H register. The register is always free there
+  after a job's last y record, so the wait needs a kill inside an H record,
+  or a bad job right behind the end marker of the job before, while the
+  channel store holds its ready low. The unit tests hold it low at random,
+  and neither case has come up.
+
+On the same run, the shared units measured over the stream build alone:
+``jsd_csr`` 161 of 163 lines and 107 of 110 branches (no stream test reads
+``PAIRS_LO`` or ``PAIRS_HI``), ``jsd_top`` 18 of 18 lines,
+and 99.3% of lines and 98.6% of branches in total, without the mm tests.
+The stream build took 437 s to build with 3 compile jobs and an empty
+compiler cache, the six unit builds of ``jsd_sif_tb`` 44 to 50 s each, and
+the 48 top-level tests 110 s together.
 
 Status
 ------
@@ -885,9 +935,22 @@ the default simulator:
 * With the shared sequencer and the source and sink seeded from each test's
   own seed, ``make test VARIANT=stream JOBS=2`` passed 81 tests and
   ``stream_util_4x4_16`` failed as known. Its figure fell from 70.8% to
-  62.0% with the sink's new traffic, and the input was stalled in 12.3% of
-  the window's cycles, where the run with seed 1 had none. We have not
-  looked into the stalls.
+  62.0%, and the input was stalled in 12.3% of the window's cycles.
+* The stalls came from the block. In every stalled cycle the ingress held a
+  y record that its 32-entry y queue had no room for. The queue was full
+  because the y path waits for the Q^H of each group, and a 4x4 matrix
+  takes 319 cycles from its last H beat into the channel store to its Q^H
+  there, 313 of them in the QR. At 4x4 and reuse 4 the
+  input brings 4 y records per 16 beats, so about 80 records arrive in that
+  time, and the y path itself holds about 40 of them (the 32-entry buffer
+  and 8 requests ahead in ``jsd_qhy``). The H of the next groups queues
+  behind those records at the port, so a full queue also delays the next
+  QR and the stall repeats. With 40 entries the input was still stalled
+  3.6% of the window, and with 48 or more not at all, with at most 44
+  records queued. The queue now has 64 entries. ``make test VARIANT=stream
+  TESTS=stream_util_4x4_16`` then gave 70.8% with 1.00 input beat per
+  cycle and no stall over the window, and every other test of the stream
+  list passed (``make test VARIANT=stream JOBS=3``, 86 passed).
 
 * ``tb_axis`` passes in both simulators, and every planted fault is
   reported.
@@ -939,8 +1002,8 @@ the default simulator:
 
 What has not been run or checked:
 
-* No stream test in Verilator. ``tb_axis`` and the testbench top compile
-  in it, the top against a stand-in of the block's ports.
+* The stream tests run in Verilator only in ``make coverage``, on the
+  2-engine build. ``SIM=verilator`` has not been run on the stream list.
 * The retirement instant of a stream job against its ``tlast`` beat is not
   observed. The status check only comes after the consumer index has moved,
   when the packet must be complete.
