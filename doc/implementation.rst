@@ -54,18 +54,23 @@ any unit or step fails:
   ``NETLIST=synth`` checks the synthesized netlists instead. Only a finished
   proof counts. A difference, an undecided proof or the wall-clock budget of
   3,600 s fails the unit.
-- ``make pnr-netlist`` synthesizes the mm top with one engine and runs the
-  ``back_to_back`` scenario of ``top_one_engine`` on its netlist in the
-  simulator, with the ASAP7 cell models and no timing, against the model as
-  in RTL simulation. It then starts the netlist from x, holds reset for 8
-  cycles and checks that every control output (``o_apb_pready``,
-  ``o_apb_pslverr``, ``o_irq``, the five AXI valids and readies that the
-  block drives and both trace valids) is known and, but for PSLVERR, low in
-  the last reset cycle, and stays known for 32 cycles after it. We use one
-  engine because the 12-engine top is about 2.7 million cells, and the
+- ``make pnr-netlist`` synthesizes the top of the build given by
+  ``VARIANT`` with one engine and runs the ``back_to_back`` scenario on its
+  netlist in the simulator, with the ASAP7 cell models and no timing,
+  against the model as in RTL simulation. The mm build runs it as
+  ``top_one_engine`` does, and the stream build as ``stream_back_to_back``
+  does, in its own testbench top. The step then starts the netlist from x,
+  with every input but the clock, the reset, the APB select and enable and
+  the input valids left at x, holds reset for 8 cycles and checks that every control output is known and,
+  but for PSLVERR, low in the last reset cycle, and stays known for 32
+  cycles after it. The control outputs are ``o_apb_pready``,
+  ``o_apb_pslverr``, ``o_irq`` and both trace valids, with the five AXI
+  valids and readies that the block drives in the mm build, or
+  ``o_s_axis_tready`` and ``o_m_axis_tvalid`` in the stream build. We use
+  one engine because the 12-engine top is about 2.7 million cells, and the
   engine netlist is proved equal to its RTL by ``pnr-equiv``. The netlist
-  keeps ``jsd_eng`` as a module with its own ports, so that the testbench's
-  engine monitors bind to it. The stream build has no netlist test.
+  keeps ``jsd_eng`` as a module with its own ports, so that the mm
+  testbench's engine monitors bind to it.
 
 Note that each macro has a single Liberty view, which the config reads for
 both corners, so the macros are timed the same at WC and BC.
@@ -475,7 +480,12 @@ slack alone then drops from +78.5 ps to -104.6 ps. No target sets it.
 
 ``make pnr-netlist`` passed: the one-engine top (846,503 cells, 190,708
 registers, synthesized in about 1,600 s) ran ``back_to_back`` in 31 s and
-the reset check in 5 to 33 s. ``make pnr UNIT=jsd_csr`` passed end to end.
+the reset check in 5 to 33 s. ``make pnr-netlist VARIANT=stream`` passed on
+the stream top with the 64-entry y queue: the one-engine top (834,915
+cells, 191,060 registers, synthesized in 282 s with 3 threads) ran
+``back_to_back`` in 22 s, with the same 1,002 cycles, 34 vectors and worst
+latencies as the RTL, and the reset check in 6 s, with all 7 control
+outputs known. ``make pnr UNIT=jsd_csr`` passed end to end.
 The equivalence results and the netlist test were run on the RTL of this
 round before the timing changes were merged, so they too predate those
 changes.
