@@ -25,7 +25,7 @@ EXCLUSION_FILE = ROOT / "dv/cov/exclusions.txt"
 SKIPPED_RULES = {
     "model_*": "transaction-level model only, no simulation",
     "tb_*": "testbench components alone, no RTL",
-    "top_one_engine": "needs a second top-level build, and its scenario runs in the coverage build",
+    "top_one_engine": "needs a one-engine top-level build, and its scenario runs in the 2-engine build",
 }
 
 # The first test of each of these rules starts its build at once.
