@@ -604,25 +604,48 @@ runs, took 15 minutes (top-level build 847 s) and gave the same figures,
 now including ``top_cover_corners``. It has not been timed on an idle
 machine or on 2 cores.
 
-Stream units
-^^^^^^^^^^^^
+Both builds
+^^^^^^^^^^^
 
-The stream list was first run alone, on its 54 tests that the mm list does
-not hold (``make coverage COV_BUILDS=stream JOBS=3 TESTS=...`` with those
-names). 52 passed, ``stream_abort_full`` and ``stream_reset_full`` failed as
-known (see above), and ``stream_util_4x4_16`` passed its run but is a known
-issue of the list. The units of the stream data mover measured:
+``make coverage JOBS=3 COV_TOP_BUILD_JOBS=1 COV_BUILD_JOBS=1`` on the tree
+with the stream list ran 250 tests: 244 passed, and the six known failures
+were the four rate tests of the mm list and ``stream_abort_full`` and
+``stream_reset_full`` (see above). ``stream_util_4x4_16`` passed there, as
+2 engines are busy in every cycle at that input rate, but stays a known
+issue of its list. All 114 covergroup bins were hit. The stream testbench
+has no covergroups.
 
 ==============  ============  ======  ============  ======  ========
 unit            lines         %       branches      %       excluded
                                                             points
 ==============  ============  ======  ============  ======  ========
+common          64 / 64       100.0   54 / 54       100.0   23
+``jsd_csr``     163 / 163     100.0   108 / 110     98.2    1
+``jsd_disp``    135 / 135     100.0   97 / 100      97.0    0
+``jsd_dma``     237 / 237     100.0   232 / 232     100.0   1
+``jsd_eng``     536 / 536     100.0   144 / 144     100.0   0
+``jsd_hbuf``    82 / 82       100.0   72 / 72       100.0   0
+``jsd_llr``     146 / 146     100.0   56 / 56       100.0   0
+``jsd_pen``     126 / 130     96.9    59 / 60       98.3    0
+``jsd_qhy``     170 / 172     98.8    79 / 80       98.8    0
+``jsd_qrd``     396 / 403     98.3    170 / 174     97.7    1
+``jsd_rob``     252 / 252     100.0   142 / 142     100.0   0
 ``jsd_sif``     129 / 129     100.0   120 / 122     98.4    0
+``jsd_top``     18 / 18       100.0   4 / 4         100.0   0
+total           2454 / 2467   99.5    1337 / 1350   99.0    26
 ==============  ============  ======  ============  ======  ========
 
 ``jsd_sif`` counts ``jsd_sif``, ``jsd_sif_alloc``, ``jsd_sif_in`` and
-``jsd_sif_out``. It needs no exclusion. The two branches not hit are both in
-the state decision of ``jsd_sif_in``:
+``jsd_sif_out``, and is above the target with no exclusion. Every other unit
+measured the same as the mm data of the same run alone (``make coverage
+COV_BUILDS=mm REPORT_ONLY=1``), which gave 2325 of 2338 lines and 1217 of
+1228 branches, the figures of the merged tree above. The stream build's own
+code in the shared units (the ``JSD_STREAM`` parts of ``jsd_top``,
+``jsd_csr`` and ``jsd_csr_ring``) is port wiring and constants, which carry
+no point.
+
+The two branches of ``jsd_sif`` not hit are both in the state decision of
+``jsd_sif_in``:
 
 * The hold in ``S_START`` of a killed job while the skip count is at
   ``SKIP_MAX`` (127). The count rises by one for every killed or malformed
@@ -635,13 +658,17 @@ the state decision of ``jsd_sif_in``:
   channel store holds its ready low. The unit tests hold it low at random,
   and neither case has come up.
 
-On the same run, the shared units measured over the stream build alone:
-``jsd_csr`` 161 of 163 lines and 107 of 110 branches (no stream test reads
-``PAIRS_LO`` or ``PAIRS_HI``), ``jsd_top`` 18 of 18 lines,
-and 99.3% of lines and 98.6% of branches in total, without the mm tests.
-The stream build took 437 s to build with 3 compile jobs and an empty
-compiler cache, the six unit builds of ``jsd_sif_tb`` 44 to 50 s each, and
-the 48 top-level tests 110 s together.
+The run took 32 minutes with three tests at a time and one compile job per
+build, on the 8-core machine under other work, and reused the stream
+builds of an earlier run of the stream list. That run (``make coverage
+COV_BUILDS=stream JOBS=3`` with the 54 stream tests that the mm list does
+not hold) built the stream top with 2 engines in 437 s with 3 compile jobs
+and an empty compiler cache, the six ``jsd_sif_tb`` configurations in 44 to
+50 s each, and ran the 48 stream top-level tests in 110 s together. The mm
+top took 395 s with one compile job. In ``.ci/run`` the two top-level
+builds start together, each with ``COV_TOP_BUILD_JOBS`` compile jobs, and
+30 tests of the stream list run once under the mm list. The stream part
+has not been timed inside ``.ci/run``.
 
 Status
 ------
