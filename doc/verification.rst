@@ -608,8 +608,8 @@ Both builds
 ^^^^^^^^^^^
 
 ``make coverage JOBS=3 COV_TOP_BUILD_JOBS=1 COV_BUILD_JOBS=1`` on the tree
-with the stream list ran 250 tests: 244 passed, and the six known failures
-were the four rate tests of the mm list and ``stream_abort_full`` and
+with the stream list ran 250 tests: 244 passed, and the six that failed,
+all known, were the four rate tests of the mm list and ``stream_abort_full`` and
 ``stream_reset_full`` (see above). ``stream_util_4x4_16`` passed there, as
 2 engines are busy in every cycle at that input rate, but stays a known
 issue of its list. All 114 covergroup bins were hit. The stream testbench
@@ -963,29 +963,25 @@ the default simulator:
   own seed, ``make test VARIANT=stream JOBS=2`` passed 81 tests and
   ``stream_util_4x4_16`` failed as known. Its figure fell from 70.8% to
   62.0%, and the input was stalled in 12.3% of the window's cycles.
-* The stalls came from the block. In every stalled cycle the ingress held a
-  y record that its 32-entry y queue had no room for. The queue was full
-  because the y path waits for the Q^H of each group, and a 4x4 matrix
-  takes 319 cycles from its last H beat into the channel store to its Q^H
-  there, 313 of them in the QR. At 4x4 and reuse 4 the
-  input brings 4 y records per 16 beats, so about 80 records arrive in that
-  time, and the y path itself holds about 40 of them (the 32-entry buffer
-  and 8 requests ahead in ``jsd_qhy``). The H of the next groups queues
-  behind those records at the port, so a full queue also delays the next
-  QR and the stall repeats. With 40 entries the input was still stalled
-  3.6% of the window, and with 48 or more not at all, with at most 44
-  records queued. The queue now has 64 entries. ``make test VARIANT=stream
-  TESTS=stream_util_4x4_16`` then gave 70.8% with 1.00 input beat per
-  cycle and no stall over the window, and every other test of the stream
-  list passed (``make test VARIANT=stream JOBS=3``, 86 passed).
+* The stalls came from the block. In 252 of the 258 stalled cycles of the
+  window the ingress held a y record that its 32-entry y queue had no room
+  for, and none waited for a slot grant or the H register. The queue was
+  full because the y path waits for the Q^H of each group, and a 4x4
+  matrix takes 319 cycles from its last H beat into the channel store to
+  its Q^H there, 313 of them in the QR. At 4x4 and reuse 4 the input
+  brings 4 y records per 16 beats, so about 80 records arrive in that time,
+  and the y path itself holds about 40 of them (the 32-entry buffer of
+  ``jsd_qhy`` and its 8-entry queue ahead of the multipliers). The H of the
+  next groups queues behind those records at the port, so a full queue also
+  delays the next QR and the stall repeats. In runs of the same test made
+  by hand, the input was still stalled 3.6% of the window with a 40-entry
+  queue and not at all with 48 or more, with at most 44 records queued. The
+  queue now has 64 entries. ``make test VARIANT=stream
+  TESTS=stream_util_4x4_16`` then gave 70.8% with 1.00 input beat per cycle
+  and no stall over the window, and every other test of the stream list
+  passed (``make test VARIANT=stream JOBS=3``, 86 passed and the known
+  ``stream_util_4x4_16`` failed).
 
-* ``tb_axis`` passes in both simulators, and every planted fault is
-  reported.
-* Every stream test in the list passes except the two marked ``known``
-  below. ``stream_random_mix_s41`` and ``stream_random_mix_s44`` first
-  missed the latency bound by 1 to 3 cycles, and so did seeds 42 and 45 of
-  the same scenario run by hand. After changes to the data mover's output
-  path all four pass.
 * ``stream_util_4x4_16`` measured an engine utilization of 70.8% against
   the 90% target (``make test VARIANT=stream TESTS=stream_util_4x4_16``).
   The block took one input beat in every cycle of the window with no
