@@ -176,10 +176,10 @@ slow corner, 2,778 ps):
      - 12
      - +112.2
    * - ``jsd_sif`` (stream build)
-     - 17,882
-     - 4,663
-     - 8
-     - +163.4
+     - 17,908
+     - 4,667
+     - 6
+     - +223.7
 
 Every unit but ``jsd_hbuf`` and the engine meets the clock alone. The worst
 paths are:
