@@ -191,16 +191,40 @@ module jsd_hbuf
   // waiting result stops new reads so that the held responses drain. R reads
   // are stopped only once the Q^H response is gone, so a Q^H response held
   // by jsd_qhy never blocks the R reads that let it drain.
-  logic rrsp_valid_r;
-  logic qhrsp_valid_r;
-  logic qout_fire;
-  logic qout_write;
-  logic qout_wait;
+  logic      rrsp_valid_r;
+  logic      qhrsp_valid_r;
+  logic      qin_valid_r;
+  jsd_qout_t qin_r;
+  logic      qin_take;
+  logic      qin_load;
+  logic      qout_fire;
+  logic      qout_write;
+  logic      qout_wait;
 
-  assign o_qout_ready = run_r && !rrsp_valid_r && !qhrsp_valid_r;
-  assign qout_fire    = i_qout_valid && o_qout_ready;
-  assign qout_write   = qout_fire && !i_qout.eoj;
-  assign qout_wait    = i_qout_valid && !o_qout_ready;
+  // The QR result reaches the enable and address of every macro, and arrives
+  // late in the cycle from the QR's output muxes, so it is registered here and
+  // written one cycle after it is taken.
+  assign qin_take     = run_r && !rrsp_valid_r && !qhrsp_valid_r;
+  assign o_qout_ready = run_r && (!qin_valid_r || qin_take);
+  assign qin_load     = i_qout_valid && o_qout_ready;
+  assign qout_fire    = qin_valid_r && qin_take;
+  assign qout_write   = qout_fire && !qin_r.eoj;
+  assign qout_wait    = qin_valid_r && !qin_take;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      qin_valid_r <= 1'b0;
+    end else begin
+      qin_valid_r <= qin_load || (qin_valid_r && !qin_take);
+    end
+  end
+
+  // The result register needs no reset, because qin_valid_r guards it.
+  always_ff @(posedge i_clk) begin
+    if (qin_load) begin
+      qin_r <= i_qout;
+    end
+  end
 
   // R REQUESTS
   logic      rq_valid;
@@ -240,8 +264,8 @@ module jsd_hbuf
       .i_rst_n(i_rst_n),
       .i_en   (qout_write || r_read),
       .i_we   (qout_write),
-      .i_addr (qout_write ? i_qout.slot : rq.slot),
-      .i_wdata(pack_r(i_qout.rs)),
+      .i_addr (qout_write ? qin_r.slot : rq.slot),
+      .i_wdata(pack_r(qin_r.rs)),
       .o_rdata(r_rdata)
   );
 
@@ -300,8 +324,8 @@ module jsd_hbuf
       .i_rst_n(i_rst_n),
       .i_en   (qout_write || q_read),
       .i_we   (qout_write),
-      .i_addr (qout_write ? i_qout.slot : qh_slot_r),
-      .i_wdata(i_qout.qs.qh),
+      .i_addr (qout_write ? qin_r.slot : qh_slot_r),
+      .i_wdata(qin_r.qs.qh),
       .o_rdata(q_rdata)
   );
 
@@ -371,12 +395,12 @@ module jsd_hbuf
       for (int s = 0; s < NUM_SLOTS; s++) begin
         if (alloc_onehot[s] || slot_free[s]) begin
           ready_r[s] <= 1'b0;
-        end else if (qout_write && i_qout.slot == SLOT_W'(s)) begin
+        end else if (qout_write && qin_r.slot == SLOT_W'(s)) begin
           ready_r[s] <= 1'b1;
         end
       end
-      if (qout_fire && i_qout.eoj) begin
-        marker_out_r[i_qout.job] <= 1'b1;
+      if (qout_fire && qin_r.eoj) begin
+        marker_out_r[qin_r.job] <= 1'b1;
       end
       if (jobend_exec) begin
         marker_out_r[jobend_job_r] <= 1'b0;
@@ -400,25 +424,34 @@ module jsd_hbuf
       end
     end
     if (qout_write) begin
-      exp_r[i_qout.slot] <= i_qout.rs.exponent;
+      exp_r[qin_r.slot] <= qin_r.rs.exponent;
     end
   end
 
   // SINGULAR REPORT
+  // The levels in use are looked up by the slot of the incoming result, and
+  // the flag is registered with it.
   logic              singular_r;
   logic [ JOB_W-1:0] singular_job_r;
   logic [NT_MAX-1:0] level_mask;
+  logic              qin_singular_r;
 
   assign level_mask = NT_MAX'((1 << nt_r[i_qout.slot]) - 1);
+
+  always_ff @(posedge i_clk) begin
+    if (qin_load) begin
+      qin_singular_r <= (i_qout.rs.singular & level_mask) != '0;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       singular_r     <= 1'b0;
       singular_job_r <= '0;
     end else begin
-      singular_r <= qout_write && (i_qout.rs.singular & level_mask) != '0 && !i_killed[i_qout.job];
+      singular_r <= qout_write && qin_singular_r && !i_killed[qin_r.job];
       if (qout_write) begin
-        singular_job_r <= i_qout.job;
+        singular_job_r <= qin_r.job;
       end
     end
   end
@@ -440,7 +473,7 @@ module jsd_hbuf
           inflight_r[s] <= 1'b1;
         end
         if ((drop_valid && drop_slot == SLOT_W'(s))
-            || (qout_write && i_qout.slot == SLOT_W'(s))) begin
+            || (qout_write && qin_r.slot == SLOT_W'(s))) begin
           inflight_r[s] <= 1'b0;
         end
       end
@@ -471,8 +504,8 @@ module jsd_hbuf
 
   a_qout_slot_waiting :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      qout_write |-> busy_r[i_qout.slot] && !ready_r[i_qout.slot]
-      && job_r[i_qout.slot] == i_qout.job);
+      qout_write |-> busy_r[qin_r.slot] && !ready_r[qin_r.slot]
+      && job_r[qin_r.slot] == qin_r.job);
 
   a_qhreq_slot_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -480,7 +513,13 @@ module jsd_hbuf
 
   a_marker_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      qout_fire && i_qout.eoj |-> !marker_out_r[i_qout.job]);
+      qout_fire && qin_r.eoj |-> !marker_out_r[qin_r.job]);
+
+  a_qin_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      qin_valid_r && !qin_take |=> qin_valid_r && $stable(
+      qin_r
+  ));
 
   a_jobend_no_qh_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
