@@ -146,10 +146,10 @@ slow corner, 2,778 ps):
      - 10
      - +139.5
    * - ``jsd_hbuf``
-     - 12,447
-     - 2,242
+     - 23,913
+     - 6,077
      - 18
-     - -41.6
+     - +480.4
    * - ``jsd_qrd``
      - 488,801
      - 112,847
@@ -181,20 +181,21 @@ slow corner, 2,778 ps):
      - 6
      - +223.7
 
-Every unit but ``jsd_hbuf`` and the engine meets the clock alone. The worst
-paths are:
+Every unit but the engine meets the clock alone.
 
-- ``jsd_hbuf``: -41.6 ps from ``i_qout[4832]`` to ``ready_r[49]``, and
-  -29.5 ps from the same input to the address pins of the first macro of
-  ``u_q_ram``. One AND3 drives 36 pins on this path, a net that synthesis
-  leaves to layout to buffer and its report times unbuffered. Layout buffers
-  it, and each of the 326 endpoints that miss in synthesis keeps +821.7 ps
-  or more after the clock tree (section "Synthesis and layout timing"). The
-  run without LEF gave +462.8 ps.
-- ``jsd_eng``: 63 endpoints, 37 candidate gates of ``jsd_llr`` from
-  ``u_slice.s1_diag_r`` (down to -10.7 ps) and 26 bits of the enumerator's
-  level state from ``u_calc.o_s4_cost`` (down to -7.7 ps). In layout every
-  one of them keeps +282.7 ps or more after the clock tree.
+``jsd_hbuf`` now registers the QR result before it writes the slot macros,
+which adds one cycle to the write and 3,835 registers. Before, the result's
+end-of-job bit (``i_qout[4832]``) reached the enable and address of all 18
+macros and ``ready_r`` through one AND3 with 36 loads, which the synthesis
+report timed unbuffered at -41.6 ps (+462.8 ps in the run without LEF, whose
+netlist drove that net from a stronger AND2 cell). Layout buffered that net,
+and each of the 326 endpoints that missed in synthesis kept +821.7 ps or more
+after the clock tree (section "Synthesis and layout timing").
+
+The engine misses at 63 endpoints, 37 candidate gates of ``jsd_llr`` from
+``u_slice.s1_diag_r`` (down to -10.7 ps) and 26 bits of the enumerator's level
+state from ``u_calc.o_s4_cost`` (down to -7.7 ps). In layout every one of them
+keeps +282.7 ps or more after the clock tree.
 
 The whole mm build (``make synth``, with ``SYNTH_THREADS=4``) has 2,783,066
 cells, 517,092 registers and 446 macros, with a worst slack of -309.8 ps in
@@ -458,12 +459,12 @@ by 242.8 ps when routed, and the QR met by 78.5 ps in synthesis and missed by
 462.3 ps after global routing. We traced the gap on four units under the LEF
 settings above. Each was synthesized with ``make synth-units`` and its netlist
 laid out by the stock flow with the committed config, as ``make pnr`` runs it,
-on 2 cores: ``jsd_csr`` to the end and the other three to global routing. The
-layout figures are the flow's own worst slack in each stage report (WC
-corner). Single endpoints were timed by hand with the flow's timer on each
-stage's database, with the flow's settings. Up to placement the layout takes
-the clock as ideal, and from placement on it times wires by its placement
-estimate.
+on 2 cores: ``jsd_csr`` to the end and the other three to global routing.
+``jsd_hbuf`` was measured before it registered the QR result. The layout
+figures are the flow's own worst slack in each stage report (WC corner).
+Single endpoints were timed by hand with the flow's timer on each stage's
+database, with the flow's settings. Up to placement the layout takes the clock
+as ideal, and from placement on it times wires by its placement estimate.
 
 Both timers read the same Liberty views and agree when wires are left out.
 On the engine's netlist before the LEF change, the synthesis report with
