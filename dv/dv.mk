@@ -426,6 +426,27 @@ endef
 $(eval $(call llr_sweep_test,top_llr_accuracy,--channels 1 --vectors 4))
 $(eval $(call llr_sweep_test,top_llr_accuracy_large,--channels 4 --vectors 4))
 
+# 0 to 12 dB in 2 dB steps. The list runs one part, and the full run takes
+# LLR_FULL_PARTS parts of its own seeds side by side and merges their figures.
+LLR_SNRS := 0,2,4,6,8,10,12
+LLR_FULL_CHANNELS ?= 5
+LLR_FULL_PARTS ?= 8
+LLR_FULL_SEED ?= 300
+LLR_FULL_DIR ?= $(BUILD_DIR)/$(VARIANT)/llr_accuracy_full
+$(eval $(call llr_sweep_test,top_llr_accuracy_2db,--channels 1 --vectors 4 --snrs $(LLR_SNRS)))
+$(eval $(call llr_sweep_test,top_llr_accuracy_part,--channels $(LLR_FULL_CHANNELS) --vectors 4 --snrs $(LLR_SNRS)))
+
+.PHONY: top_llr_accuracy_full
+top_llr_accuracy_full:
+	@rm -rf $(LLR_FULL_DIR) && mkdir -p $(LLR_FULL_DIR)
+	@status=0; seq 1 $(LLR_FULL_PARTS) | xargs -P $(JOBS) -I{} sh -c \
+	  'start=$$(date +%s); $(MAKE) --no-print-directory top_llr_accuracy_part SEED=$$(($(LLR_FULL_SEED) + {})) \
+	    TEST_DIR=$(LLR_FULL_DIR)/part{} > $(LLR_FULL_DIR)/part{}.log 2>&1; code=$$?; \
+	   echo "part {}: exit $$code, $$(( $$(date +%s) - start )) s, log $(LLR_FULL_DIR)/part{}.log"; exit $$code' \
+	  || status=1; \
+	$(PYTHON) -B dv/gen/llr_sweep.py merge $(addprefix $(LLR_FULL_DIR)/part,$(shell seq 1 $(LLR_FULL_PARTS))) \
+	  || status=1; exit $$status
+
 # Q^H REQUESTS IN FLIGHT
 # Reuse 1 against a channel store that answers every other cycle. The QR
 # takes nt + nr cycles per matrix, so 2x2 must reach 250 and 4x4 125
@@ -500,7 +521,7 @@ endef
 DV_STREAM_SHARED := smoke_2x2_hard smoke_2x2_llr nt1_qam4 nt1_qam16_nr4 nt2_qam16_b32_r4 \
 	nt2_nr4_mixed_bnt nt2_unbounded sigma_per_sc back_to_back abort_mid reset_mid singular \
 	corner_4096 bound_small_budget workload_4x4_16 workload_3x3_64 csr_basic ring_wrap \
-	many_jobs_1x1 abort_full reset_full sweep_nt random_mix
+	many_jobs_1x1 abort_full reset_full sweep_nt random_mix first_reset_short reset_ring_access
 $(foreach c,$(DV_STREAM_SHARED),$(eval $(call stream_test,stream_$(c),$(DV_CASES)/$(c).scn,)))
 $(foreach c,$(filter-out malformed,$(basename $(notdir $(wildcard $(DV_STREAM_CASES)/*.scn)))), \
 	$(eval $(call stream_test,stream_$(c),$(DV_STREAM_CASES)/$(c).scn,)))
@@ -516,7 +537,8 @@ $(eval $(call dma_unit_test,unit_dma_wr_err_late,MODE=13))
 # from a state drawn from the list's seed (random_) or from all ones (ones_),
 # in place of unknowns. In Verilator the start applies to every variable.
 DV_START_RULES := top_smoke_2x2_hard top_smoke_2x2_llr top_nt2_qam16_b32_r4 top_reset_mid \
-	top_abort_mid stream_smoke_2x2_hard stream_smoke_2x2_llr stream_reset_mid
+	top_abort_mid stream_smoke_2x2_hard stream_smoke_2x2_llr stream_reset_mid \
+	top_first_reset_short stream_first_reset_short
 
 .PHONY: test-random-start $(addprefix random_,$(DV_START_RULES)) $(addprefix ones_,$(DV_START_RULES))
 $(foreach r,$(DV_START_RULES),$(eval random_$(r) ones_$(r): START_MODULE := jsd_top))

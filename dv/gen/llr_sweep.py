@@ -17,15 +17,14 @@ from jsd_model import job_inputs  # noqa: E402
 WORKLOADS = [("4x4 16-QAM", 4, 16), ("3x3 64-QAM", 3, 64)]
 SNRS = [0, 3, 6, 9, 12]
 CLIP = 127
-MISSES_SHOWN = 40
 
 
-def scenario(channels, vectors):
+def scenario(channels, vectors, snrs):
     """Scenario lines and the (workload, SNR) of each job."""
     lines = []
     points = []
     for name, nt, order in WORKLOADS:
-        for snr in SNRS:
+        for snr in snrs:
             lines.append(f"job nt={nt} nr={nt} qam={order} out=llr budget=inf clip={CLIP} "
                          f"nsc={channels * vectors} reuse={vectors} snr={snr}")
             points.append((name, snr))
@@ -41,7 +40,8 @@ def signed(byte):
 def prepare(args):
     directory = Path(args.dir)
     directory.mkdir(parents=True, exist_ok=True)
-    lines, points = scenario(args.channels, args.vectors)
+    snrs = [int(text) for text in args.snrs.split(",")] if args.snrs else SNRS
+    lines, points = scenario(args.channels, args.vectors, snrs)
     generator = Generator(args.seed, lines)
     try:
         text = generator.run()
@@ -61,7 +61,7 @@ def prepare(args):
         jobs.append(dict(workload=name, snr=snr, o_addr=desc.o_addr,
                          record_bytes=desc.out_record_bytes, nsc=desc.nsc, clip=desc.clip,
                          model=list(job.result.out_bytes), reference=reference))
-    (directory / "reference.json").write_text(json.dumps(jobs))
+    (directory / "reference.json").write_text(json.dumps(dict(seed=args.seed, jobs=jobs)))
     vectors = sum(job["nsc"] for job in jobs)
     print(f"llr_sweep: {len(jobs)} jobs, {vectors} vectors, "
           f"{sum(job['nsc'] * job['record_bytes'] for job in jobs)} bits")
@@ -84,22 +84,15 @@ def read_dump(path):
     return written
 
 
-def check(args):
-    directory = Path(args.dir)
-    try:
-        jobs = json.loads((directory / "reference.json").read_text())
-        written = read_dump(directory / "writes.txt")
-    except (OSError, ValueError) as error:
-        print(f"llr_sweep: {error}")
-        print("TEST FAILED")
-        return 1
-
-    unread = 0
-    model_differs = 0
-    totals = {}
+def compare(reference, written):
+    """Figures per workload and SNR, and the misses, of one run."""
+    points = {}
     misses = []
-    for job in jobs:
-        count = totals.setdefault(job["workload"], dict(vectors=0, bits=0, compared=0, hits=0))
+    unwritten = 0
+    model_differs = 0
+    for job in reference["jobs"]:
+        key = f"{job['workload']}|{job['snr']}"
+        count = points.setdefault(key, dict(vectors=0, bits=0, compared=0, hits=0))
         count["vectors"] += job["nsc"]
         count["bits"] += job["nsc"] * job["record_bytes"]
         for sc in range(job["nsc"]):
@@ -107,7 +100,7 @@ def check(args):
                 offset = sc * job["record_bytes"] + bit
                 addr = job["o_addr"] + offset
                 if addr not in written:
-                    unread += 1
+                    unwritten += 1
                     continue
                 if written[addr] != job["model"][offset]:
                     model_differs += 1
@@ -119,25 +112,95 @@ def check(args):
                 if abs(value - max(-limit, min(limit, ideal))) <= 1:
                     count["hits"] += 1
                 else:
-                    misses.append((job["workload"], job["snr"], sc, bit, value, ideal))
+                    misses.append(dict(seed=reference["seed"], workload=job["workload"],
+                                       snr=job["snr"], sc=sc, bit=bit, value=value,
+                                       reference=ideal))
+    return dict(points=points, misses=misses, unwritten=unwritten, model_differs=model_differs)
 
-    passed = unread == 0
-    for name, count in totals.items():
-        compared = count["compared"]
-        rate = 100.0 * count["hits"] / compared if compared else 0.0
-        print(f"{name}: {count['hits']} of {compared} unclipped LLRs within 1 LSB ({rate:.2f}%), "
-              f"{count['bits']} bits of {count['vectors']} vectors")
-        passed = passed and compared > 0 and rate >= args.limit
-    for name, snr, sc, bit, value, ideal in misses[:MISSES_SHOWN]:
-        print(f"  miss {name} at {snr} dB, subcarrier {sc}, byte {bit}: {value} against {ideal:.2f}")
-    if len(misses) > MISSES_SHOWN:
-        print(f"  and {len(misses) - MISSES_SHOWN} more misses")
+
+def report(figures, limit):
+    """Print the figures per workload and SNR and the misses; True when the run passes."""
+    workloads = {}
+    for key, count in figures["points"].items():
+        name, snr = key.split("|")
+        workloads.setdefault(name, []).append((int(snr), count))
+    passed = figures["unwritten"] == 0 and figures["model_differs"] == 0 and bool(workloads)
+    for name, _, _ in WORKLOADS:
+        if name not in workloads:
+            continue
+        total = dict(vectors=0, bits=0, compared=0, hits=0)
+        for snr, count in sorted(workloads[name]):
+            for field in total:
+                total[field] += count[field]
+            rate = 100.0 * count["hits"] / count["compared"] if count["compared"] else 0.0
+            print(f"{name} at {snr:2d} dB: {count['hits']} of {count['compared']} unclipped LLRs "
+                  f"within 1 LSB ({rate:.2f}%), {count['bits']} bits of {count['vectors']} vectors")
+        compared = total["compared"]
+        rate = 100.0 * total["hits"] / compared if compared else 0.0
+        print(f"{name}: {total['hits']} of {compared} unclipped LLRs within 1 LSB ({rate:.2f}%), "
+              f"{total['bits']} bits of {total['vectors']} vectors")
+        passed = passed and compared > 0 and rate >= limit
+
+    misses = sorted(figures["misses"], key=lambda m: (m["workload"], m["snr"], m["seed"], m["sc"],
+                                                      m["bit"]))
+    for miss in misses:
+        print(f"  miss {miss['workload']} at {miss['snr']} dB, seed {miss['seed']}, subcarrier "
+              f"{miss['sc']}, byte {miss['bit']}: {miss['value']} against "
+              f"{miss['reference']:.2f}")
     if not misses:
         print("  no misses")
-    if unread:
-        print(f"{unread} output bytes were not written")
-    if model_differs:
-        print(f"{model_differs} output bytes differ from the model")
+    if figures["unwritten"]:
+        print(f"{figures['unwritten']} output bytes were not written")
+    if figures["model_differs"]:
+        print(f"{figures['model_differs']} output bytes differ from the model")
+    return passed
+
+
+def check(args):
+    directory = Path(args.dir)
+    try:
+        reference = json.loads((directory / "reference.json").read_text())
+        written = read_dump(directory / "writes.txt")
+    except (OSError, ValueError) as error:
+        print(f"llr_sweep: {error}")
+        print("TEST FAILED")
+        return 1
+    figures = compare(reference, written)
+    (directory / "figures.json").write_text(json.dumps(figures))
+    passed = report(figures, args.limit)
+    print("TEST PASSED" if passed else "TEST FAILED")
+    return 0 if passed else 1
+
+
+# MERGE
+
+def merge(args):
+    """Sum the figures of several runs, each of which must have been checked."""
+    merged = dict(points={}, misses=[], unwritten=0, model_differs=0)
+    seeds = set()
+    for name in args.dirs:
+        path = Path(name) / "figures.json"
+        try:
+            figures = json.loads(path.read_text())
+            seed = json.loads((Path(name) / "reference.json").read_text())["seed"]
+        except (OSError, ValueError, KeyError) as error:
+            print(f"llr_sweep: {error}")
+            print("TEST FAILED")
+            return 1
+        if seed in seeds:
+            print(f"llr_sweep: {name} repeats seed {seed}")
+            print("TEST FAILED")
+            return 1
+        seeds.add(seed)
+        for key, count in figures["points"].items():
+            total = merged["points"].setdefault(key, dict(vectors=0, bits=0, compared=0, hits=0))
+            for field in total:
+                total[field] += count[field]
+        merged["misses"].extend(figures["misses"])
+        merged["unwritten"] += figures["unwritten"]
+        merged["model_differs"] += figures["model_differs"]
+    print(f"llr_sweep: {len(args.dirs)} runs, seeds {', '.join(str(s) for s in sorted(seeds))}")
+    passed = report(merged, args.limit)
     print("TEST PASSED" if passed else "TEST FAILED")
     return 0 if passed else 1
 
@@ -150,11 +213,15 @@ def main():
     first.add_argument("--seed", type=int, default=1)
     first.add_argument("--channels", type=int, default=2, help="channels per job")
     first.add_argument("--vectors", type=int, default=4, help="subcarriers per channel")
+    first.add_argument("--snrs", help="comma-separated SNRs in dB (default 0,3,6,9,12)")
     second = commands.add_parser("check")
     second.add_argument("dir")
     second.add_argument("--limit", type=float, default=99.0)
+    third = commands.add_parser("merge")
+    third.add_argument("dirs", nargs="+")
+    third.add_argument("--limit", type=float, default=99.0)
     args = parser.parse_args()
-    return prepare(args) if args.command == "prepare" else check(args)
+    return dict(prepare=prepare, check=check, merge=merge)[args.command](args)
 
 
 if __name__ == "__main__":
