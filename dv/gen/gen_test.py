@@ -20,6 +20,9 @@ A scenario is a text file, one statement per line, '#' starts a comment.
 ``valid_gap PCT``
     Stream build: share of idle cycles the input source leaves between beats
     (default 20).
+``first_reset EDGES``
+    The reset at the start is sampled low at exactly EDGES rising edges
+    (default: the 9 edges of ``reset 8`` from time zero).
 ``job KEY=VALUE ...``
     One descriptor in the firmware syntax of the model (nt, nr, qam, out,
     budget, clip, llr_shift, sigma2inv, nsc, reuse, irq), plus:
@@ -58,6 +61,18 @@ A scenario is a text file, one statement per line, '#' starts a comment.
     the stream build both streams are reset with the block, and the input of
     the jobs up to the next event is queued behind a hold mark first, so its
     first beat is offered during the reset.
+``reset_access write=0|1 entry=E word=W lead=L hold=H [edges=N] [disp=D]``
+    Write a random value to descriptor word W of ring entry E, ring the jobs
+    so far (and wait for D dispatches if given), then start a read or a write
+    of another random value to it whose setup phase begins L cycles before
+    the cycle in which the reset falls. The requester keeps the access up for
+    H cycles from that cycle unless it completes first, and the reset lasts N
+    rising edges (default 4). E must not be an entry of a job rung before the
+    reset, and the old value is written before the jobs are rung, so that the
+    access meets the descriptor reads. The testbench checks that the access completes
+    at the first edge in reset or not at all, and reads the word back after
+    the reset: the new value exactly when a write completed. Everything else
+    is as for ``reset``.
 ``wait``
     Ring the jobs so far, wait until all have retired and check them. A wait
     is implied at the end.
@@ -72,8 +87,11 @@ A scenario is a text file, one statement per line, '#' starts a comment.
     inflight (vectors dispatched and not yet left), out_rd and out_wr (AXI
     bursts outstanding), slow_reads (over the latency spread), id_switches
     (read beats of one ID after the other), rd_err and wr_err (error beats and
-    bursts sent), aborted (jobs), apb_waits (APB wait states). The stream
-    build has inflight, aborted and apb_waits, and also null_close (packets
+    bursts sent), aborted (jobs), apb_waits (APB wait states),
+    reset_access_held (accesses up in the cycle the reset fell and in the one
+    after), reset_access_waiting (accesses in their access phase waiting for
+    PREADY when the reset fell). The stream build has inflight, aborted,
+    apb_waits and both reset_access points, and also null_close (packets
     closed by a null beat), in_stalls and out_stalls (cycles with a beat
     offered and not taken), reset_in_busy and reset_out_busy (resets inside a
     job's input or an open packet) and held_in_reset (cycles an input beat
@@ -112,6 +130,10 @@ idle CYCLES                                wait
 waitdisp COUNT CYCLES                      wait for COUNT dispatches since reset
 reset CYCLES                               reset block and memory, then read ID
                                            in the first cycle after reset
+reset_edges EDGES                          the same, with the reset sampled low at
+                                           exactly EDGES edges since it fell
+rstacc WRITE ADDR NEW OLD LEAD HOLD EDGES  reset during an access to ADDR (see
+                                           reset_access), then read ID and ADDR
 stat JOB STATUS ALT                        JOB_STAT must be STATUS or ALT (ALT 0:
                                            none); then the job's trace, reads and
                                            output bytes are checked
@@ -179,9 +201,10 @@ ID_VALUE = 0x4A534400
 RESP = {"slverr": 2, "decerr": 3}
 EXHAUSTIVE_LIMIT = 1 << 22
 COVER_POINTS = ("inflight", "out_rd", "out_wr", "slow_reads", "id_switches", "rd_err", "wr_err",
-                "aborted", "apb_waits")
+                "aborted", "apb_waits", "reset_access_held", "reset_access_waiting")
 STREAM_COVER_POINTS = ("inflight", "aborted", "apb_waits", "null_close", "in_stalls",
-                       "out_stalls", "reset_in_busy", "reset_out_busy", "held_in_reset")
+                       "out_stalls", "reset_in_busy", "reset_out_busy", "held_in_reset",
+                       "reset_access_held", "reset_access_waiting")
 MALFORM_KINDS = ("kind", "sc", "early", "late", "missing", "extra")
 Y_RMS = 4096  # rms of y per component, 18 dB below full scale
 
@@ -356,6 +379,7 @@ class Generator:
         self.exhaustive_vectors = 0
         self.covers = []
         self.valid_gap = 20
+        self.first_reset = None
 
     # OUTPUT
     def emit(self, text):
@@ -614,7 +638,7 @@ class Generator:
         self.rung = []
 
     def start(self):
-        self.emit("reset 8")
+        self.emit("reset 8" if self.first_reset is None else f"reset_edges {self.first_reset:x}")
         self.apb_read(REG_ID, ID_VALUE)
         self.apb_read(REG_VERSION, 0x10100 if self.build == "stream" else 0x0100, 0x1FFFF)
         self.apb_read(REG_CONS_IDX, 0)
@@ -631,7 +655,7 @@ class Generator:
             if not text:
                 continue
             words = text.split()
-            if words[0] in ("seed", "ready_low", "latency", "valid_gap"):
+            if words[0] in ("seed", "ready_low", "latency", "valid_gap", "first_reset"):
                 settings.append(words)
             else:
                 body.append((number, words))
@@ -644,6 +668,10 @@ class Generator:
                     raise ScenarioError("the shortest read latency is above the longest")
             elif words[0] == "valid_gap":
                 self.valid_gap = int(words[1])
+            elif words[0] == "first_reset":
+                self.first_reset = int(words[1])
+                if self.first_reset < 1:
+                    raise ScenarioError("the first reset needs at least one edge")
 
         # Pass 1 creates every job, so error lines may name later jobs.
         errors = []
@@ -771,18 +799,16 @@ class Generator:
                     if self.build == "stream":
                         self.preload(self.jobs[next_job:next_job + self.jobs_ahead(body, position)])
                     self.emit("reset 8")
-                    self.rung = []
-                    self.prod = 0
-                    self.irq_value = 0
-                    self.vectors_done = 0
-                    self.apb_read(REG_ID, ID_VALUE)
-                    self.apb_read(REG_CONS_IDX, 0)
-                    self.apb_read(REG_PROD_IDX, 0)
-                    self.apb_read(REG_IRQ_STATUS, 0)
-                    self.apb_write(REG_IRQ_ENABLE, 0x7)
-                    self.irq_enable = 0x7
-                    self.apb_write(REG_PERF_CTRL, 0x1)
-                    self.apb_write(REG_CTRL, 0x1)
+                    self.after_reset()
+            elif command == "reset_access":
+                try:
+                    line = self.reset_access(dict(token.split("=", 1) for token in words[1:]))
+                except (KeyError, ValueError) as error:
+                    raise ScenarioError(f"line {number}: reset_access: {error}") from error
+                if self.build == "stream":
+                    self.preload(self.jobs[next_job:next_job + self.jobs_ahead(body, position)])
+                self.emit(line)
+                self.after_reset()
             else:
                 raise ScenarioError(f"line {number}: unknown statement {command}")
         self.wait_all()
@@ -790,6 +816,41 @@ class Generator:
         self.emit("end")
         self.out[timeout_at] = f"timeout {2 * self.cycles + 50000:x}"
         return "\n".join(self.out) + "\n"
+
+    # RESETS
+    def reset_access(self, keys):
+        """Write the old value of the ring word and return the rstacc line."""
+        entry, word = int(keys["entry"]), int(keys["word"])
+        if not (0 <= entry < 64 and 0 <= word < 8):
+            raise ValueError(f"no ring word {entry}.{word}")
+        write, lead, hold = int(keys["write"]), int(keys["lead"]), int(keys["hold"])
+        edges = int(keys.get("edges", "4"))
+        if write not in (0, 1) or lead < 0 or hold < 0 or edges < 1 or lead + hold == 0:
+            raise ValueError("write is 0 or 1, lead and hold are not both 0, edges at least 1")
+        busy = {job.entry for job in self.rung} | {(self.prod + i) & 63 for i in range(len(self.batch))}
+        if entry in busy:
+            raise ValueError(f"ring entry {entry} belongs to a job rung before the reset")
+        addr = REG_RING + 32 * entry + 4 * word
+        old, new = self.rng.randrange(1 << 32), self.rng.randrange(1 << 32)
+        self.apb_write(addr, old)
+        self.ring_batch()
+        if "disp" in keys:
+            self.emit(f"waitdisp {int(keys['disp']):x} {self.cycles:x}")
+        return f"rstacc {write} {addr:03x} {new:x} {old:x} {lead:x} {hold:x} {edges:x}"
+
+    def after_reset(self):
+        self.rung = []
+        self.prod = 0
+        self.irq_value = 0
+        self.vectors_done = 0
+        self.apb_read(REG_ID, ID_VALUE)
+        self.apb_read(REG_CONS_IDX, 0)
+        self.apb_read(REG_PROD_IDX, 0)
+        self.apb_read(REG_IRQ_STATUS, 0)
+        self.apb_write(REG_IRQ_ENABLE, 0x7)
+        self.irq_enable = 0x7
+        self.apb_write(REG_PERF_CTRL, 0x1)
+        self.apb_write(REG_CTRL, 0x1)
 
     # STREAM BUILD
     def emit_stream_job(self, job):
@@ -813,7 +874,7 @@ class Generator:
                 count += 1
             elif words[0] == "random":
                 count += int(dict(token.split("=", 1) for token in words[1:]).get("count", "8"))
-            elif words[0] in ("wait", "ring", "measure", "abort", "reset"):
+            elif words[0] in ("wait", "ring", "measure", "abort", "reset", "reset_access"):
                 break
         return count
 

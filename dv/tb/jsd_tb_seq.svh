@@ -10,6 +10,8 @@ string           test_path;
 logic            rst_prev_n = 1'b1;  // no reset seen before the first edge
 int unsigned     need_aborted;
 longint unsigned reads_full_cycles;  // cycles with every read credit taken, counted by the mm top
+int unsigned     reset_access_held;  // accesses up in the cycle the reset fell and the one after
+int unsigned     reset_access_waiting;  // accesses waiting for PREADY when the reset fell
 
 function automatic void fail(string what);
   errors++;
@@ -29,10 +31,14 @@ end
 // The block's reset copies take the reset input at the first edge, so until
 // then its units may hold any state, and an assertion of a unit would judge
 // that state. Assertions start once the reset has been low at two edges.
+// After a first reset of one edge the units take their reset at the next
+// edge, where the copies already read high again, so a unit's disable iff
+// lets it judge the start state there. Assertions then start one edge later.
 initial begin
   $assertoff(0);
   @(posedge i_clk iff i_rst_n === 1'b0);
   @(posedge i_clk);
+  if (i_rst_n !== 1'b0) @(posedge i_clk);
   $asserton(0);
 end
 
@@ -141,15 +147,13 @@ task automatic run_test_file();
                          u_trace.dispatched, a0));
       end
       "rate": measure_rate(line_no, a0, a1, a2, a3);
-      "reset": begin
-        u_apb.reset(int'(a0), rdata, slverr);
-        if (rdata !== ID_VALUE || slverr !== 1'b0)
-          fail($sformatf("line %0d: first access after reset read ID 0x%08h PSLVERR %0b",
-                         line_no, rdata, slverr));
-        jobs().clear();
-        u_trace.dispatched = 0;
-        after_reset();
+      "reset", "reset_edges": begin
+        if (cmd == "reset") u_apb.reset(int'(a0), rdata, slverr);
+        else u_apb.reset_edges(int'(a0), rdata, slverr);
+        check_after_reset(line_no, rdata, slverr);
       end
+      "rstacc": reset_in_access(line_no, a0[0], a1[11:0], a2[31:0], a3[31:0], int'(a4),
+                                int'(a5), int'(a6));
 
       // RESULTS
       "stat": begin
@@ -209,6 +213,59 @@ task automatic run_test_file();
   end
   $fclose(fd);
   if (!ended) fail("test file has no end line");
+endtask
+
+// First access after a reset, and the bookkeeping of the jobs it abandons
+function automatic void check_after_reset(input int unsigned line_no, input logic [31:0] id,
+                                          input logic slverr);
+  if (id !== ID_VALUE || slverr !== 1'b0)
+    fail($sformatf("line %0d: first access after reset read ID 0x%08h PSLVERR %0b", line_no, id,
+                   slverr));
+  jobs().clear();
+  u_trace.dispatched = 0;
+  after_reset();
+endfunction
+
+// RESET DURING AN ACCESS
+// A ring window access is under way when the reset falls (see reset_in_access
+// of the APB requester). It may complete only at the first edge that samples
+// the reset low, where the block's logic is not yet in reset. A write takes
+// effect exactly when it completed, so the word reads back as the new value
+// or as the old one. A read that completed returns the old value.
+task automatic reset_in_access(input int unsigned line_no, input logic write,
+                               input logic [11:0] addr, input logic [31:0] new_value,
+                               input logic [31:0] old_value, input int unsigned lead,
+                               input int unsigned hold, input int unsigned edges);
+  bit          done;
+  int          done_edge;
+  logic [1:0]  up;
+  int unsigned waits;
+  realtime     fall_time;
+  logic [31:0] rdata, id, value, expected;
+  logic        slverr, id_slverr;
+  u_apb.reset_in_access(write, addr, new_value, lead, hold, edges, done, done_edge, up, waits,
+                        fall_time, rdata, slverr, id, id_slverr);
+  $display("tb: reset fell at %0t, %s 0x%03h set up %0d cycles before with %0d wait states before the fall, held %0d cycles into it, up in cycles 0 and 1: %b, %s",
+           fall_time, write ? "write" : "read", addr, lead, waits, hold, {up[0], up[1]},
+           done ? $sformatf("completed at edge %0d", done_edge) : "never completed");
+  if (up == 2'b11) reset_access_held++;
+  if (lead >= 2 && waits == lead - 1) reset_access_waiting++;
+  if (done && done_edge >= 2)
+    fail($sformatf("line %0d: access to 0x%03h completed at edge %0d of the reset", line_no, addr,
+                   done_edge));
+  if (done && slverr !== 1'b0)
+    fail($sformatf("line %0d: access to 0x%03h around the reset gave PSLVERR", line_no, addr));
+  if (done && !write && rdata !== old_value)
+    fail($sformatf("line %0d: read of 0x%03h around the reset returned 0x%08h, holds 0x%08h",
+                   line_no, addr, rdata, old_value));
+  check_after_reset(line_no, id, id_slverr);
+
+  expected = (write && done) ? new_value : old_value;
+  u_apb.read(addr, value, slverr);
+  if (slverr !== 1'b0 || value !== expected)
+    fail($sformatf("line %0d: 0x%03h reads 0x%08h after the reset, the %s %s, expected 0x%08h",
+                   line_no, addr, value, write ? "write" : "read",
+                   done ? "completed" : "never completed", expected));
 endtask
 
 // DISPATCH RATE

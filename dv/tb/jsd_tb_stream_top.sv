@@ -219,6 +219,8 @@ module jsd_tb_stream_top
       "reset_in_busy":  value = u_source.reset_in_busy;
       "reset_out_busy": value = u_sink.reset_out_busy;
       "held_in_reset":  value = u_source.held_in_reset;
+      "reset_access_held": value = reset_access_held;
+      "reset_access_waiting": value = reset_access_waiting;
       default: begin
         value = 0;
         return 1'b0;

@@ -499,6 +499,8 @@ module jsd_tb_top
       "apb_max_waits": value = u_apb.max_waits;
       "abort_half":    value = u_cover.aborts_half;
       "h_wait_full":   value = max_h_wait_full;
+      "reset_access_held": value = reset_access_held;
+      "reset_access_waiting": value = reset_access_waiting;
       default: begin
         value = 0;
         return 1'b0;
