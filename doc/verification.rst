@@ -165,6 +165,43 @@ together, as the specification requires. The jobs in flight are abandoned
 without checks, the ring restarts at index 0, and the jobs rung after the
 reset use fresh output regions and are checked in full.
 
+Every reset ends with a read of ``ID`` whose setup phase is sampled at the
+first edge that sees the reset high. A scenario can shorten the first reset
+with ``first_reset EDGES``, which holds the reset input low at exactly that
+many rising edges from time zero (``reset 8`` at the start is low at 9).
+``top_first_reset_short`` and ``stream_first_reset_short`` use one edge and
+run only from a random or an all-ones start (see Start state).
+
+``reset_access`` lets the reset fall while a ring window access is up, which
+is where the reset input and the units' reset copies differ by a cycle. The
+access starts its setup phase 0 to 4 cycles before the cycle of the fall
+(cycle 0) and is kept up to cycle 1 by a requester that has a reset of its
+own, or dropped in cycle 0 or 1 by a requester reset with the block. From
+the interface specification (Reset behaviour) we check:
+
+* The access completes at the first edge that samples the reset low or not
+  at all. PREADY is low from the second edge in reset, as for every reset.
+* A read that completes returns the word it addressed.
+* After the reset, the word reads back as the written value exactly when
+  the write completed, and as its old value otherwise, since the ring is
+  not reset. The old value is written before the jobs of the scenario are
+  rung, so some trials run while the block reads descriptors.
+
+The specification does not say in words what a write that never completed
+does. We read its rule that no transfer is accepted in reset, and its rule
+that a read returns the value before any update made in the cycle with
+PREADY high, as saying that a write takes effect only when it completes.
+
+``top_reset_ring_access`` and ``stream_reset_ring_access`` run 28 trials
+each, 12 of them with the access up in cycles 0 and 1 and 10 with the access
+waiting for PREADY at the edge before the fall (cover points
+``reset_access_held`` and ``reset_access_waiting``). Both fail and are listed
+as known issues. In both builds every write that waits for PREADY when the
+reset falls takes effect although PREADY never rises, whether the requester
+keeps the access up or drops it (7 trials of 28). No assertion of
+``jsd_csr`` fired in any trial. Writes set up in cycle -1 or 0 leave the
+word unchanged, and accesses that complete before the fall behave as usual.
+
 Start state
 ~~~~~~~~~~~
 
@@ -188,6 +225,15 @@ assertion of a unit would judge that state. The testbench tops turn
 assertions off at time zero and on again once the reset input has been low
 at two edges (``jsd_tb_seq.svh``), and the top's own checks are disabled
 while either the reset input or its copy is low.
+
+A first reset of one edge needs one more edge. The units take that reset at
+the second edge, where their copies already read high again, and a
+``disable iff`` on the copy reads its new value there. The first run of
+``random_top_first_reset_short`` failed on 114 assertions of ``jsd_hbuf``,
+``jsd_qrd`` and the common FIFOs at that edge and the next, all of them
+judging the start state, while every check at the ports passed. The tops now
+turn assertions on one edge later when the reset input is already high at
+the second edge, which leaves resets of two edges or more as they were.
 
 A failure from such a start is judged by these rules:
 
@@ -284,6 +330,8 @@ test                           checks
                                dispatch 520 of 640
 ``top_llr_accuracy``           LLR accuracy against the floating-point
                                exhaustive max-log reference (see below)
+``top_llr_accuracy_2db``       the same over 0 to 12 dB in 2 dB steps, one
+                               part of ``make top_llr_accuracy_full``
 ``top_result_bus_8x8``         8x8 4096-QAM LLR, budget 8 between jobs of
                                budget 128 that fill all 48 contexts, read
                                latency fixed at 8, so that searches with
@@ -300,6 +348,14 @@ test                           checks
                                and ``abort_mid``
 ``ones_top_<case>``            ``top_smoke_2x2_hard`` and ``top_reset_mid``
                                with every bit of the block started at one
+``random_top_first_reset_*``   a first reset of one cycle from a random start
+                               (``_short_s1`` and ``_short_s2``), then four
+                               jobs of 2x2, 4x4 and mixed orders checked
+                               against the model
+``ones_top_first_reset_*``     the same from all ones (``_short``)
+``top_reset_ring_access``      the reset falls during ring window reads and
+                               writes (see Abort and reset), then jobs
+                               checked against the model
 ``top_rate_r1_4x4_steady``     vector rate at 4x4 16-QAM LLR reuse 1 in steady
                                state, dispatch 400 to 1100 of 1200, at least
                                95% of one matrix per 8 cycles, with the rate of
@@ -874,6 +930,10 @@ test                           checks
                                seeds 3 and 5) and ``reset_mid``
 ``ones_stream_<case>``         ``stream_smoke_2x2_hard`` with every bit of
                                the block started at one
+``*_stream_first_reset_*``     ``first_reset_short`` from a random start
+                               (seeds 1 and 2) and from all ones
+``stream_reset_ring_access``   the reset falls during ring window accesses,
+                               as ``top_reset_ring_access``
 =============================  ===============================================
 
 Status
