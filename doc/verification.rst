@@ -428,27 +428,86 @@ of 276 cycles, so the test passes.
 LLR accuracy
 ~~~~~~~~~~~~
 
-``top_llr_accuracy`` measures the LLR accuracy target through the block.
-``dv/gen/llr_sweep.py`` writes one unbounded LLR job for each workload
-(4x4 16-QAM and 3x3 64-QAM) and SNR (0, 3, 6, 9 and 12 dB), with clip 127
-and one LSB equal to 0.5 natural LLR units. It computes the reference of
-every bit by a floating-point exhaustive max-log search over the job's own H
-and y. The testbench runs the jobs with its usual checks against the model
-and logs the write beats, and the script then compares every written LLR
-with its reference.
+``dv/gen/llr_sweep.py`` measures the LLR accuracy target through the block.
+It writes one unbounded LLR job for each workload (4x4 16-QAM and 3x3
+64-QAM) and SNR, with clip 127 and one LSB equal to 0.5 natural LLR units.
+Each job has a number of channels of four subcarriers each. The script
+computes the reference of every bit by a floating-point exhaustive max-log
+search over the job's own H and y. The testbench runs the jobs with its
+usual checks against the model and logs the write beats, and the script then
+compares every written LLR with its reference.
 
 * A bit is compared unless both its output and its reference are at or
   beyond the clip, and it is a hit when it lies within 1 LSB of the
   reference clipped to the same range.
-* The run fails when either workload is below 99%, when any output byte was
-  not written, or when a log line does not parse.
-* Every miss is counted, and the first 40 are listed with workload, SNR,
-  subcarrier and byte.
+* The figures are printed per workload and SNR, with the largest error in
+  LSB, and every miss is listed with workload, SNR, seed, subcarrier, byte,
+  output and reference.
+* A run fails when either workload is below 99% over all its SNRs, when any
+  output byte was not written or differs from the model, or when a log line
+  does not parse.
 
-The list runs one channel of four subcarriers per job, which is 40 vectors
-and 680 bits. ``top_llr_accuracy_large`` runs four channels of four
-subcarriers (160 vectors, 2720 bits) and is not listed. It runs with
-``make top_llr_accuracy_large``.
+===================================  ================  ===========  ========
+run                                  SNRs (dB)         vectors per  in CI
+                                                       workload
+===================================  ================  ===========  ========
+``top_llr_accuracy``                 0, 3, 6, 9, 12    20           yes
+``top_llr_accuracy_2db``             0 to 12, step 2   28           yes
+``make top_llr_accuracy_large``      0, 3, 6, 9, 12    80           no
+``make top_llr_accuracy_full``       0 to 12, step 2   1120         no
+===================================  ================  ===========  ========
+
+The full run is eight parts of the rule ``top_llr_accuracy_part``, each
+with five channels per job (140 vectors per workload) and its own seed (301
+to 308). It runs them side by side, ``JOBS`` at a time, and ``llr_sweep.py
+merge`` then adds up their figures and refuses a repeated seed. A part fails
+the run when its simulation or its check fails. ``LLR_FULL_PARTS``,
+``LLR_FULL_CHANNELS`` and ``LLR_FULL_SEED`` change its size and seeds.
+``top_llr_accuracy_2db`` is the same check at one channel per job, with seed
+51.
+
+Before sizing the full run we timed one part of 280 vectors in the
+simulator: 5 min 11 s on the shared machine at a load average of about 22,
+about 80 s of it in the model and the reference (0.3 s per vector) and the
+rest in the simulator (about 0.8 s per vector, 224,764 cycles). The full
+run then took 37 min 23 s with ``JOBS=2`` at a load average of 26 to 38
+(475 to 629 s per part, 1,942,982 cycles in all), which does not fit the
+ten minutes that CI aims at. CI keeps ``top_llr_accuracy`` and
+``top_llr_accuracy_2db``.
+
+Results of ``make top_llr_accuracy_full JOBS=2`` (2240 vectors). The
+largest error was printed by a later ``llr_sweep.py check`` and ``merge`` of
+the same parts, after the script gained that figure.
+
+==========  ====  ========  ================  ============  ===========
+workload    SNR   vectors   unclipped LLRs    within 1 LSB  largest
+            (dB)                                            error (LSB)
+==========  ====  ========  ================  ============  ===========
+4x4 16-QAM  0     160       2560              100.00%       0.50
+4x4 16-QAM  2     160       2560              100.00%       0.50
+4x4 16-QAM  4     160       2560              100.00%       0.50
+4x4 16-QAM  6     160       2560              100.00%       0.50
+4x4 16-QAM  8     160       2560              100.00%       0.51
+4x4 16-QAM  10    160       2560              100.00%       0.51
+4x4 16-QAM  12    160       2560              100.00%       0.52
+4x4 16-QAM  all   1120      17920             100.00%       0.52
+3x3 64-QAM  0     160       2880              100.00%       0.50
+3x3 64-QAM  2     160       2880              100.00%       0.50
+3x3 64-QAM  4     160       2880              100.00%       0.50
+3x3 64-QAM  6     160       2880              100.00%       0.50
+3x3 64-QAM  8     160       2880              100.00%       0.50
+3x3 64-QAM  10    160       2880              100.00%       0.50
+3x3 64-QAM  12    160       2880              100.00%       0.50
+3x3 64-QAM  all   1120      20160             100.00%       0.50
+==========  ====  ========  ================  ============  ===========
+
+There were no misses. Every bit was compared: no bit had both its output
+and its reference at the clip, although some outputs reached it. The
+largest errors are about half an LSB, the rounding of the output.
+
+``top_llr_accuracy_2db`` put all 448 bits of 4x4 16-QAM and all 504 of
+3x3 64-QAM within 1 LSB, with no misses, at every SNR (``make test
+TESTS=top_llr_accuracy_2db``).
 
 Result-bus contention
 ~~~~~~~~~~~~~~~~~~~~~

@@ -92,7 +92,7 @@ def compare(reference, written):
     model_differs = 0
     for job in reference["jobs"]:
         key = f"{job['workload']}|{job['snr']}"
-        count = points.setdefault(key, dict(vectors=0, bits=0, compared=0, hits=0))
+        count = points.setdefault(key, dict(vectors=0, bits=0, compared=0, hits=0, worst=0.0))
         count["vectors"] += job["nsc"]
         count["bits"] += job["nsc"] * job["record_bytes"]
         for sc in range(job["nsc"]):
@@ -109,13 +109,21 @@ def compare(reference, written):
                 if abs(value) >= limit and abs(ideal) >= limit:
                     continue
                 count["compared"] += 1
-                if abs(value - max(-limit, min(limit, ideal))) <= 1:
+                error = abs(value - max(-limit, min(limit, ideal)))
+                count["worst"] = max(count["worst"], error)
+                if error <= 1:
                     count["hits"] += 1
                 else:
                     misses.append(dict(seed=reference["seed"], workload=job["workload"],
                                        snr=job["snr"], sc=sc, bit=bit, value=value,
                                        reference=ideal))
     return dict(points=points, misses=misses, unwritten=unwritten, model_differs=model_differs)
+
+
+def add(total, count):
+    for field in ("vectors", "bits", "compared", "hits"):
+        total[field] += count[field]
+    total["worst"] = max(total["worst"], count["worst"])
 
 
 def report(figures, limit):
@@ -128,17 +136,18 @@ def report(figures, limit):
     for name, _, _ in WORKLOADS:
         if name not in workloads:
             continue
-        total = dict(vectors=0, bits=0, compared=0, hits=0)
+        total = dict(vectors=0, bits=0, compared=0, hits=0, worst=0.0)
         for snr, count in sorted(workloads[name]):
-            for field in total:
-                total[field] += count[field]
+            add(total, count)
             rate = 100.0 * count["hits"] / count["compared"] if count["compared"] else 0.0
             print(f"{name} at {snr:2d} dB: {count['hits']} of {count['compared']} unclipped LLRs "
-                  f"within 1 LSB ({rate:.2f}%), {count['bits']} bits of {count['vectors']} vectors")
+                  f"within 1 LSB ({rate:.2f}%), {count['bits']} bits of {count['vectors']} vectors, "
+                  f"largest error {count['worst']:.2f} LSB")
         compared = total["compared"]
         rate = 100.0 * total["hits"] / compared if compared else 0.0
         print(f"{name}: {total['hits']} of {compared} unclipped LLRs within 1 LSB ({rate:.2f}%), "
-              f"{total['bits']} bits of {total['vectors']} vectors")
+              f"{total['bits']} bits of {total['vectors']} vectors, largest error "
+              f"{total['worst']:.2f} LSB")
         passed = passed and compared > 0 and rate >= limit
 
     misses = sorted(figures["misses"], key=lambda m: (m["workload"], m["snr"], m["seed"], m["sc"],
@@ -193,9 +202,8 @@ def merge(args):
             return 1
         seeds.add(seed)
         for key, count in figures["points"].items():
-            total = merged["points"].setdefault(key, dict(vectors=0, bits=0, compared=0, hits=0))
-            for field in total:
-                total[field] += count[field]
+            add(merged["points"].setdefault(key, dict(vectors=0, bits=0, compared=0, hits=0,
+                                                      worst=0.0)), count)
         merged["misses"].extend(figures["misses"])
         merged["unwritten"] += figures["unwritten"]
         merged["model_differs"] += figures["model_differs"]
