@@ -201,6 +201,10 @@ reset falls takes effect although PREADY never rises, whether the requester
 keeps the access up or drops it (7 trials of 28). No assertion of
 ``jsd_csr`` fired in any trial. Writes set up in cycle -1 or 0 leave the
 word unchanged, and accesses that complete before the fall behave as usual.
+A change of ``jsd_csr`` that writes a ring word only while its access phase
+is on the bus made ``top_reset_ring_access`` pass with the same test file,
+run on a copy of this tree with that change. Both tests stay listed as known
+until it is merged.
 
 Start state
 ~~~~~~~~~~~

@@ -208,6 +208,13 @@ module jsd_tb_stream_top
 
   function automatic bit cover_value(input string name, inout longint unsigned least,
                                      output longint unsigned value);
+    // A build with fewer engines than the shipped one has fewer contexts to
+    // fill, so the figure asks for all of them at most.
+    if (name == "inflight" && least > 4 * ENGINES) begin
+      $display("tb: cover point inflight needs %0d, capped at the %0d contexts of %0d engines",
+               least, 4 * ENGINES, ENGINES);
+      least = 4 * ENGINES;
+    end
     case (name)
       "inflight":       value = u_trace.max_inflight;
       "aborted":        value = jobs().aborted_seen;
