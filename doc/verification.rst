@@ -234,10 +234,11 @@ A first reset of one edge needs one more edge. The units take that reset at
 the second edge, where their copies already read high again, and a
 ``disable iff`` on the copy reads its new value there. The first run of
 ``random_top_first_reset_short`` failed on 114 assertions of ``jsd_hbuf``,
-``jsd_qrd`` and the common FIFOs at that edge and the next, all of them
-judging the start state, while every check at the ports passed. The tops now
-turn assertions on one edge later when the reset input is already high at
-the second edge, which leaves resets of two edges or more as they were.
+``jsd_qrd``, ``jsd_fifo`` and ``jsd_skid`` at that edge and the next, all
+of them judging the start state, while every check at the ports passed. The
+tops now turn assertions on one edge later when the reset input is already
+high at the second edge, which leaves resets of two edges or more as they
+were.
 
 A failure from such a start is judged by these rules:
 
