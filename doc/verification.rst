@@ -198,9 +198,13 @@ waiting for PREADY at the edge before the fall (cover points
 ``reset_access_held`` and ``reset_access_waiting``). Both fail and are listed
 as known issues. In both builds every write that waits for PREADY when the
 reset falls takes effect although PREADY never rises, whether the requester
-keeps the access up or drops it (7 trials of 28). No assertion of
-``jsd_csr`` fired in any trial. Writes set up in cycle -1 or 0 leave the
-word unchanged, and accesses that complete before the fall behave as usual.
+keeps the access up or drops it (7 trials of 28). Writes set up in cycle -1
+or 0 leave the word unchanged, and accesses that complete before the fall
+behave as usual. No assertion fired in the simulator of ``make test``. In
+Verilator (``make coverage TESTS=top_reset_ring_access``, 2 engines)
+``a_apb_setup_stable`` of ``jsd_csr`` fails at the first edge in reset of
+the third trial, a write waiting for PREADY that the requester keeps up, and
+the run stops there.
 A change of ``jsd_csr`` that writes a ring word only while its access phase
 is on the bus made ``top_reset_ring_access`` pass with the same test file,
 run on a copy of this tree with that change. Both tests stay listed as known
