@@ -206,9 +206,10 @@ Verilator (``make coverage TESTS=top_reset_ring_access``, 2 engines)
 the third trial, a write waiting for PREADY that the requester keeps up, and
 the run stops there.
 A change of ``jsd_csr`` that writes a ring word only while its access phase
-is on the bus made ``top_reset_ring_access`` pass with the same test file,
-run on a copy of this tree with that change. Both tests stay listed as known
-until it is merged.
+is on the bus made ``top_reset_ring_access`` pass with the same test file in
+both simulators (Verilator with 2 engines), run with that change in place of
+the two ``jsd_csr`` files of this tree. Both tests stay listed as known until
+it is merged.
 
 Start state
 ~~~~~~~~~~~
