@@ -276,6 +276,73 @@ run time at +297.4 to +398.4 ps and the engine alone at +347.8 ps, so the
 difference is the wire that the synthesis report gives each net by the area
 of the whole netlist (section "Synthesis and layout timing").
 
+The stream build (``make synth VARIANT=stream``, with ``SYNTH_THREADS=4``)
+has 2,762,063 cells, 513,637 registers and 442 macros, with a worst slack of
+-314.8 ps in ``g_engine[8]`` from ``u_pen.s2_rank_i_r[2]`` to
+``u_pen.s3_step_r[68]``. It took 11 minutes and 9.1 GB, and was made on the
+RTL before ``jsd_hbuf`` registered the QR result and before this round's
+engine changes. Per instance:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instance
+     - Cells
+     - Registers
+     - Macros
+     - Worst slack (ps)
+   * - ``u_csr``
+     - 7,509
+     - 1,278
+     - 1
+     - +684.2
+   * - ``u_sif``
+     - 18,012
+     - 4,668
+     - 6
+     - +246.7
+   * - ``u_hbuf``
+     - 15,200
+     - 2,244
+     - 18
+     - +396.7
+   * - ``u_qrd``
+     - 489,747
+     - 112,863
+     - 145
+     - -87.2
+   * - ``u_qhy``
+     - 79,569
+     - 19,424
+     - 8
+     - +225.4
+   * - ``u_disp``
+     - 29,016
+     - 8,318
+     - 0
+     - +186.0
+   * - ``g_engine[*].u_eng`` (12)
+     - 2,046,305
+     - 350,508
+     - 252
+     - -133.6 to -314.8
+   * - ``u_rob``
+     - 75,004
+     - 14,282
+     - 12
+     - +165.6
+   * - top level
+     - 1,701
+     - 52
+     - 0
+     - +232.0
+
+The engines miss by 133.6 to 314.8 ps on the same kinds of path as in the mm
+build, and ``g_engine[7]`` on the context into the key of ``jsd_llr``
+(``s4_ctx_r`` to ``u_llr.key_r``). ``u_qrd`` misses by 87.2 ps in this run,
+from ``u_load.partial_r`` to ``u_load.norm_r``, a path that keeps +151.3 ps
+when the unit is synthesized alone.
+
 Layout results
 --------------
 
