@@ -1,36 +1,35 @@
 [tasks]
-bmc46
-cut_bmc46 cut
-cut_prove cut
+flow_k12
 
 [options]
-timeout 14400
-bmc46: mode bmc
-bmc46: depth 46
-cut_bmc46: mode bmc
-cut_bmc46: depth 46
-cut_prove: mode prove
+timeout 900
+mode prove
+depth 12
 
 [engines]
-bmc46: abc bmc3
-cut_bmc46: abc bmc3
-cut_prove: abc pdr
+smtbmc yices
 
 [script]
 # The RAM wrappers declare a default clocking block for their assertions,
 # which the frontend accepts only with --ignore-timing. SYNTHESIS is left
-# undefined, as in simulation.
-~cut: read_slang --ignore-assertions --ignore-timing --no-synthesis-define jsd_pkg.sv jsd_regfile_model.sv fakeregfile_32x46.sv fakeregfile_64x64.sv fakeregfile_128x64.sv jsd_ram_2p_macro.sv jsd_ram_2p.sv jsd_pen.sv jsd_llr.sv jsd_eng_calc.sv jsd_eng_slice.sv jsd_eng_res.sv jsd_eng.sv --top jsd_eng
-# The cut tasks read the datapath units, the enumerator, the soft output
-# and both RAMs as black boxes whose outputs are free in every cycle. The
-# engine keeps its context states, visit counts, issue rotation, stage
-# valids, result queue and result buffer. Every behaviour of the engine is
-# one of the cut engine, so a property proved on it holds on the engine.
-cut: read_slang --ignore-assertions --ignore-timing --no-synthesis-define --blackboxed-module jsd_eng_calc --blackboxed-module jsd_eng_slice --blackboxed-module jsd_pen --blackboxed-module jsd_llr --blackboxed-module jsd_ram_2p jsd_pkg.sv jsd_regfile_model.sv fakeregfile_32x46.sv fakeregfile_64x64.sv fakeregfile_128x64.sv jsd_ram_2p_macro.sv jsd_ram_2p.sv jsd_pen.sv jsd_llr.sv jsd_eng_calc.sv jsd_eng_slice.sv jsd_eng_res.sv jsd_eng.sv --top jsd_eng
-read_slang jsd_pkg.sv jsd_eng_check.sv jsd_eng_formal.sv --top jsd_eng_formal -G BUDGET_MAX=2
-prep -top jsd_eng_formal
-cut: cutpoint -blackbox
+# undefined, as in simulation. The datapath units, the enumerator, the soft
+# output and both RAMs are read as black boxes whose outputs are free in
+# every cycle.
+read_slang --ignore-assertions --ignore-timing --no-synthesis-define --blackboxed-module jsd_eng_calc --blackboxed-module jsd_eng_slice --blackboxed-module jsd_pen --blackboxed-module jsd_llr --blackboxed-module jsd_ram_2p jsd_pkg.sv jsd_regfile_model.sv fakeregfile_32x46.sv fakeregfile_64x64.sv fakeregfile_128x64.sv jsd_ram_2p_macro.sv jsd_ram_2p.sv jsd_pen.sv jsd_llr.sv jsd_eng_calc.sv jsd_eng_slice.sv jsd_eng_res.sv jsd_eng.sv --top jsd_eng
+# The invariants read the engine's context, queue and capture state.
+expose jsd_eng/state_r jsd_eng/visits_r jsd_eng/issue_ctx_r jsd_eng/hdr_r jsd_eng/code_r jsd_eng/s1_root jsd_eng/s1_visit jsd_eng/s1_end jsd_eng/load_hit_r jsd_eng/load_ctx_r jsd_eng/load_first_r jsd_eng/load_last_r jsd_eng/queue_r jsd_eng/queue_count_r jsd_eng/cap_take jsd_eng/cap_pick jsd_eng/cap_valid_r jsd_eng/cap_killed_r jsd_eng/cap_tag_r jsd_eng/res_empty
+read_slang jsd_pkg.sv jsd_eng_flow.sv jsd_eng_formal.sv --top jsd_eng_formal
+hierarchy -top jsd_eng_formal
+proc
+cutpoint -blackbox
 flatten
+# The beat counter of the result buffer is read inside it, so it is joined
+# to the harness after flattening and before any pass removes the undriven
+# harness wires.
+connect -set res_beat u_eng.u_res.beat_r
+connect -set res_last_beat u_eng.u_res.last_beat_r
+connect -set res_tag u_eng.u_res.tag_r
+prep -top jsd_eng_formal
 opt -full
 # Out-of-range selects give x, which the proof takes as any value.
 techmap t:$shiftx
@@ -51,5 +50,5 @@ setundef -anyseq
 ../../rtl/core/jsd_eng_slice.sv
 ../../rtl/core/jsd_eng_res.sv
 ../../rtl/core/jsd_eng.sv
-jsd_eng_check.sv
+jsd_eng_flow.sv
 jsd_eng_formal.sv
