@@ -51,9 +51,12 @@ module jsd_disp
   localparam int unsigned COST_W = 6;  // release time of an entry in thirds of a cycle
   localparam int unsigned TIME3_W = 16;
   localparam int unsigned BEAT_W = 2;
-  // Cycles from the grant to the result reaching the reorder buffer, apart
-  // from the 4 x budget of the search itself.
-  localparam int unsigned LOAD_DRAIN_CYCLES = 32;
+  // Cycles from the grant to the last result beat on the result bus, apart
+  // from the 4 x budget of the search itself: up to 4 load beats, 8 cycles
+  // to the root turn and the end turn, and 29 for the result buffer when the
+  // other three contexts of the engine end in the three cycles before it
+  // with six-beat results.
+  localparam int unsigned LOAD_DRAIN_CYCLES = 41;
   localparam int unsigned DEADLINE_SLACK = 64;
   localparam int unsigned R_TRI = NT_MAX * (NT_MAX + 1) / 2;
 
