@@ -362,8 +362,11 @@ $(foreach j,$(FORMAL_JOBS) $(FORMAL_OPEN),$(eval $(call formal_job,$(j))))
 
 # The same checkers bound into unit testbenches
 DV_FORMAL_ENG_BIND := dv/formal/jsd_pen_check.sv dv/formal/jsd_llr_check.sv \
-	dv/formal/jsd_eng_check.sv dv/formal/jsd_pen_bind.sv dv/formal/jsd_llr_bind.sv \
-	dv/formal/jsd_eng_bind.sv
+	dv/formal/jsd_eng_check.sv dv/formal/jsd_eng_flow.sv dv/formal/jsd_pen_bind.sv \
+	dv/formal/jsd_llr_bind.sv dv/formal/jsd_eng_bind.sv dv/formal/jsd_eng_flow_unit_bind.sv
+DV_FORMAL_ENG_FLOW_BIND := dv/formal/jsd_eng_flow.sv dv/formal/jsd_eng_flow_bind.sv
+# The engine progress invariants also run in every top-level test.
+DV_TB_COMMON += $(DV_FORMAL_ENG_FLOW_BIND)
 DV_FORMAL_ROB_BIND := dv/formal/jsd_rob_check.sv dv/formal/jsd_rob_bind.sv
 DV_FORMAL_DISP_BIND := dv/formal/jsd_disp_check.sv dv/formal/jsd_disp_bind.sv
 DV_FORMAL_HBUF_BIND := dv/formal/jsd_hbuf_check.sv dv/formal/jsd_hbuf_bind.sv
@@ -393,6 +396,13 @@ sva_hbuf:
 sva_csr:
 	@mkdir -p $(TEST_DIR)
 	$(call sim_run,jsd_csr_tb,,$(DV_CSR_SOURCES) $(DV_FORMAL_CSR_BIND) dv/unit/csr/jsd_csr_tb.sv,$(TEST_DIR),$(SEED))
+
+# The dispatcher's load and drain allowance against one engine whose four
+# contexts end in consecutive cycles with six-beat results
+.PHONY: unit_disp_drain
+unit_disp_drain:
+	@mkdir -p $(TEST_DIR)
+	$(call sim_run,jsd_disp_drain_tb,,$(DV_DISP_SOURCES) $(shell grep -E '^rtl/core/jsd_(pen|llr|eng)' rtl/jsd_mm.f) $(DV_FORMAL_ENG_FLOW_BIND) dv/unit/disp/jsd_disp_drain_tb.sv,$(TEST_DIR),$(SEED))
 
 # One engine instead of twelve, on the back-to-back scenario
 .PHONY: top_one_engine

@@ -1,4 +1,4 @@
-// Engine progress checker: a bounded vector's result is taken within 4 x budget + 32 cycles of its grant.
+// Engine result ownership: every result beat belongs to a loaded vector that has not left.
 module jsd_eng_check
   import jsd_pkg::*;
 #(
@@ -13,35 +13,24 @@ module jsd_eng_check
   input jsd_res_t            o_res
 );
 
-  localparam int unsigned SLACK = 32;  // load and drain allowance of the engine
-  localparam int unsigned LIMIT_W = $clog2(4 * BUDGET_LIMIT + SLACK + 2);
-  localparam logic [LIMIT_W-1:0] COUNT_TOP = '1;
   localparam int unsigned ENTRIES = NUM_CTX + 2;  // vectors in flight, at most
 
   logic load_hit;
   logic res_fire;
-  logic res_stall;
 
   assign load_hit  = i_load_valid && i_load.engine == ENG_W'(ENGINE_ID);
   assign res_fire  = o_res_valid && i_res_ready;
-  assign res_stall = o_res_valid && !i_res_ready;
 
   // VECTORS IN FLIGHT
   // A context frees as soon as its result is in the result buffer, so a
   // vector is tracked by its tag from its first load beat to its last
-  // result beat. Cycles in which the dispatcher leaves a gap between the
-  // beats of a vector, or the result bus refuses a beat, are not counted,
-  // because the bound is the engine's own share of the latency.
+  // result beat.
   logic [ENTRIES-1:0]              held_r;
   logic [ENTRIES-1:0]              open_r;  // more load beats to come
-  logic [ENTRIES-1:0]              bounded_r;
   logic [ENTRIES-1:0][CTX_W-1:0]   ctx_r;
   logic [ENTRIES-1:0][ROB_W-1:0]   tag_r;
-  logic [ENTRIES-1:0][LIMIT_W-1:0] limit_r;
-  logic [ENTRIES-1:0][LIMIT_W-1:0] elapsed_r;
   logic [ENTRIES-1:0]              beat_here;
   logic [ENTRIES-1:0]              result_here;
-  logic [ENTRIES-1:0]              late;
   logic                            grant;
   logic                            room;
   int unsigned                     free_entry;
@@ -64,7 +53,6 @@ module jsd_eng_check
     for (int n = 0; n < int'(ENTRIES); n++) begin
       beat_here[n]   = held_r[n] && open_r[n] && load_hit && !i_load.first && i_load.ctx == ctx_r[n];
       result_here[n] = held_r[n] && !open_r[n] && o_res.tag == tag_r[n];
-      late[n]        = held_r[n] && bounded_r[n] && elapsed_r[n] > limit_r[n];
       result_owned |= result_here[n];
       tags_clash   |= grant && held_r[n] && tag_r[n] == i_load.hdr.tag;
     end
@@ -72,10 +60,8 @@ module jsd_eng_check
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      held_r    <= '0;
-      open_r    <= '0;
-      bounded_r <= '0;
-      elapsed_r <= '0;
+      held_r <= '0;
+      open_r <= '0;
     end else begin
       for (int n = 0; n < int'(ENTRIES); n++) begin
         if (beat_here[n] && i_load.last) begin
@@ -84,33 +70,22 @@ module jsd_eng_check
         if (res_fire && o_res.last && result_here[n]) begin
           held_r[n] <= 1'b0;
         end
-        if (held_r[n] && !res_stall && !(open_r[n] && !beat_here[n])
-            && elapsed_r[n] != COUNT_TOP) begin
-          elapsed_r[n] <= elapsed_r[n] + 1'b1;
-        end
       end
       if (grant && room) begin
-        held_r[free_entry]    <= 1'b1;
-        open_r[free_entry]    <= !i_load.last;
-        bounded_r[free_entry] <= !i_load.hdr.unbounded;
-        elapsed_r[free_entry] <= '0;
+        held_r[free_entry] <= 1'b1;
+        open_r[free_entry] <= !i_load.last;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (grant && room) begin
-      ctx_r[free_entry]   <= i_load.ctx;
-      tag_r[free_entry]   <= i_load.hdr.tag;
-      limit_r[free_entry] <= LIMIT_W'(4 * int'(i_load.hdr.budget) + int'(SLACK));
+      ctx_r[free_entry] <= i_load.ctx;
+      tag_r[free_entry] <= i_load.hdr.tag;
     end
   end
 
   // ASSERTIONS
-
-  // Every bounded vector is out within its bound.
-  a_eng_progress :
-  assert property (@(posedge i_clk) !i_rst_n || late == '0);
 
   // The engine holds at most two vectors more than its contexts, the ones
   // leaving through its result buffer.

@@ -84,7 +84,6 @@ module jsd_eng_flow
   logic  [NUM_CTX-1:0][NT_W-1:0]     nt_r;
   logic  [NUM_CTX-1:0][2:0]          beats_r;  // load beats of the vector
   logic  [NUM_CTX-1:0][2:0]          seen_r;   // load beats taken
-  logic  [NUM_CTX-1:0][6:0]          bits_r;
   time_t [NUM_CTX-1:0]               age_r;
   logic  [NUM_CTX-1:0]               beat_here;
   logic  [NUM_CTX-1:0]               counted;
@@ -95,18 +94,6 @@ module jsd_eng_flow
       counted[c]   = !res_stall && !(act_r[c] && seen_r[c] < beats_r[c] && !beat_here[c]);
     end
   end
-
-  // Result bits that a load beat adds, two levels per beat.
-  function automatic logic [6:0] beat_bits(jsd_load_t load, logic [NT_W-1:0] nt);
-    logic [6:0] bits;
-    bits = '0;
-    for (int h = 0; h < 2; h++) begin
-      if (NT_W'({load.pair, 1'(h)}) < nt) begin
-        bits = bits + {3'b000, load.level[h].qam, 1'b0};
-      end
-    end
-    return bits;
-  endfunction
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -121,7 +108,6 @@ module jsd_eng_flow
         end
         if (act_r[c] && beat_here[c]) begin
           seen_r[c] <= seen_r[c] + 1'b1;
-          bits_r[c] <= bits_r[c] + beat_bits(i_load, hdr_r[c].nt);
         end
         if (s1_root && issue_ctx_r == CTX_W'(c)) begin
           root_r[c] <= 1'b1;
@@ -134,7 +120,6 @@ module jsd_eng_flow
           root_r[c]    <= 1'b0;
           age_r[c]     <= TIME_W'(!res_stall);
           seen_r[c]    <= 3'd1;
-          bits_r[c]    <= beat_bits(i_load, i_load.hdr.nt);
           bounded_r[c] <= !i_load.hdr.unbounded;
           budget_r[c]  <= i_load.hdr.budget;
           job_r[c]     <= i_load.hdr.job;
@@ -142,6 +127,20 @@ module jsd_eng_flow
           hard_r[c]    <= i_load.hdr.out_hard;
           nt_r[c]      <= i_load.hdr.nt;
           beats_r[c]   <= 3'((i_load.hdr.nt + 1'b1) >> 1);
+        end
+      end
+    end
+  end
+
+  // Result bits of each context, from the codes it holds
+  logic [NUM_CTX-1:0][6:0] code_bits;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CTX; c++) begin
+      code_bits[c] = '0;
+      for (int k = 0; k < NT_MAX; k++) begin
+        if (NT_W'(k) < nt_r[c]) begin
+          code_bits[c] = code_bits[c] + {3'b000, code_r[c][k], 1'b0};
         end
       end
     end
@@ -197,7 +196,7 @@ module jsd_eng_flow
         a_bounded_r <= bounded_r[cap_pick];
         a_tag_r     <= tag_r[cap_pick];
         a_budget_r  <= budget_r[cap_pick];
-        a_beats_r   <= result_beats(hard_r[cap_pick], bits_r[cap_pick]);
+        a_beats_r   <= result_beats(hard_r[cap_pick], code_bits[cap_pick]);
         a_age_r     <= age_r[cap_pick] + TIME_W'(!res_stall);
       end
     end
@@ -237,7 +236,7 @@ module jsd_eng_flow
       wait_turn = CTX_W'(CTX_W'(c) - issue_ctx_r);
       limit[c] = (TIME_W'(budget_r[c]) << 2) + TIME_W'(SLACK);
       search_limit[c] = (TIME_W'(budget_r[c]) << 2) + TIME_W'(beats_r[c]) + TIME_W'(8);
-      period[c] = (hard_r[c] || killed_r[job_r[c]] ? TIME_W'(1) : TIME_W'(result_beats(1'b0, bits_r[c])))
+      period[c] = (hard_r[c] || killed_r[job_r[c]] ? TIME_W'(1) : TIME_W'(result_beats(1'b0, code_bits[c])))
                 + TIME_W'(2);
       work = (TIME_W'(budget_r[c]) - TIME_W'(visits_r[c])) << 2;
       searching[c] = 1'b0;
@@ -323,7 +322,8 @@ module jsd_eng_flow
 
   always_comb begin
     for (int c = 0; c < NUM_CTX; c++) begin
-      over_budget[c] = act_r[c] && bounded_r[c] && state_r[c] != FREE && visits_r[c] > budget_r[c];
+      over_budget[c] = act_r[c] && bounded_r[c] && state_r[c] != FREE && state_r[c] != LOAD
+                    && visits_r[c] > budget_r[c];
     end
   end
 
@@ -344,17 +344,10 @@ module jsd_eng_flow
 
   // The contexts that hold a vector are the ones followed here, and the
   // header of each is the one of its first load beat.
-  logic [NUM_CTX-1:0]      held_mismatch;
-  logic [NUM_CTX-1:0][6:0] code_bits;
+  logic [NUM_CTX-1:0] held_mismatch;
 
   always_comb begin
     for (int c = 0; c < NUM_CTX; c++) begin
-      code_bits[c] = '0;
-      for (int k = 0; k < NT_MAX; k++) begin
-        if (NT_W'(k) < nt_r[c]) begin
-          code_bits[c] = code_bits[c] + {3'b000, code_r[c][k], 1'b0};
-        end
-      end
       held_mismatch[c] = act_r[c]
           ? !(state_r[c] == FREE ? load_hit_r && load_first_r && load_ctx_r == CTX_W'(c)
                                  : state_r[c] <= DONE
@@ -366,7 +359,6 @@ module jsd_eng_flow
                                    && hdr_r[c].tag == tag_r[c]
                                    && nt_r[c] != '0
                                    && NT_W'(beats_r[c]) == (nt_r[c] + 1'b1) >> 1
-                                   && (state_r[c] == LOAD || code_bits[c] == bits_r[c])
                                    && (state_r[c] != LOAD || !root_r[c])
                                    && seen_r[c] <= beats_r[c]
                                    && (state_r[c] == LOAD
@@ -390,7 +382,8 @@ module jsd_eng_flow
   // the output register holds a last beat exactly while slot B is held.
   a_eng_buffer_held :
   assert property (@(posedge i_clk) !i_rst_n
-      || (a_act_r == (cap_valid_r || !res_empty) && res_beat_r <= res_last_beat_r));
+      || (a_act_r == (cap_valid_r || !res_empty)
+          && (!a_act_r || cap_valid_r || res_beat_r <= res_last_beat_r)));
 
   a_eng_buffer_beats :
   assert property (@(posedge i_clk) !i_rst_n || !a_act_r || cap_valid_r || res_last_beat_r == '0

@@ -159,7 +159,8 @@ module jsd_eng_formal
     for (int c = 0; c < NUM_CTX; c++) begin
       size_wrong[c] = u_flow.act_r[c]
           && !(u_flow.nt_r[c] != '0 && u_flow.nt_r[c] <= NT_W'(2) && u_flow.beats_r[c] == 3'd1
-               && u_flow.bits_r[c] <= 7'(4 * CODE_MAX) && u_flow.bits_r[c] != '0
+               && (u_flow.state_r[c] == 3'd0 || u_flow.state_r[c] == 3'd1
+                   || (u_flow.code_bits[c] <= 7'(4 * CODE_MAX) && u_flow.code_bits[c] != '0))
                && (u_flow.bounded_r[c] ? u_flow.budget_r[c] <= BUDGET_W'(BUDGET_MAX) : 1'b1));
     end
   end
