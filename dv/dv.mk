@@ -321,11 +321,11 @@ dv_mutants:
 # in its sby file, or full proof when unbounded) and its wall time.
 FORMAL_DIR := $(BUILD_DIR)/formal
 FORMAL_JOBS := pen:qam4 pen:bmc10_qam16 pen:bmc10_mixed llr:bmc12 rob:bmc16 disp:bmc18 \
-	disp:bmc18_two hbuf:bmc15 csr:bmc28 csr:order_induction
+	disp:bmc18_two hbuf:bmc15 csr:bmc28 csr:order_induction eng:flow_k12
 # Jobs run only by name: proofs that do not fit the time of CI, and the
 # reach check of the slot proof. doc/formal.rst gives their state.
 FORMAL_OPEN := pen:qam16 pen:mixed llr:qam4 llr:qam16 llr:mixed csr:order csr:status csr:status_given_order \
-	eng:bmc46 eng:cut_bmc46 eng:cut_prove hbuf:reach
+	hbuf:reach
 
 formal_file = $(word 1,$(subst :, ,$(1)))
 formal_task = $(word 2,$(subst :, ,$(1)))

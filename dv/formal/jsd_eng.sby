@@ -1,10 +1,10 @@
 [tasks]
-flow_k12
+flow_k12 induction
 
 [options]
 timeout 900
-mode prove
-depth 12
+induction: mode prove
+induction: depth 12
 
 [engines]
 smtbmc yices
