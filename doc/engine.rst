@@ -26,11 +26,14 @@ Structure
 =================  ===========================================================
 module             contents
 =================  ===========================================================
-``jsd_eng``        load register, prefetch, vector slots, R RAM, stack of
-                   partial sums, context states, issue rotation, turn
-                   registers, S4 decision, result queue
-``jsd_eng_calc``   S2 and S3 arithmetic: residuals, costs, child partial sums,
-                   child u
+``jsd_eng``        context states, visit counts, path and parent metrics,
+                   issue rotation, kill register, S1 checks, stage registers,
+                   stack of partial sums, requests
+``jsd_eng_load``   load register, vector slots, their prefetch for S1, R RAM
+``jsd_eng_turn``   S4 decision, turn registers, pair above, level, pair and
+                   digits of S1, RAM read address copies
+``jsd_eng_calc``   S2 and S3 arithmetic: digit copies and row gates,
+                   residuals, costs, child partial sums, child u
 ``jsd_eng_slice``  slice estimate of the child in S3 and S4, and its exact
                    choice in the next S1
 ``jsd_pen``        per context and level: diagonal, alive mask, limit, code,
@@ -38,6 +41,7 @@ module             contents
                    pairs of a visit
 ``jsd_llr``        per context: x_ML, λ_ML, tie key, λ̄ of every bit; the parts
                    of the two radii; leaf update with clipping
+``jsd_eng_out``    result queue and capture into the result buffer
 ``jsd_eng_res``    one result, its beats and lane packing
 =================  ===========================================================
 

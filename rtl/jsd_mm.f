@@ -36,9 +36,12 @@ rtl/core/jsd_disp_adm.sv
 rtl/core/jsd_disp.sv
 rtl/core/jsd_pen.sv
 rtl/core/jsd_llr.sv
+rtl/core/jsd_eng_load.sv
 rtl/core/jsd_eng_calc.sv
 rtl/core/jsd_eng_slice.sv
 rtl/core/jsd_eng_res.sv
+rtl/core/jsd_eng_out.sv
+rtl/core/jsd_eng_turn.sv
 rtl/core/jsd_eng.sv
 rtl/core/jsd_rob_pkg.sv
 rtl/core/jsd_rob_prep.sv

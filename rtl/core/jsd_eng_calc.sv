@@ -11,32 +11,21 @@ module jsd_eng_calc
     input logic i_clk,
     input logic i_rst_n,
 
+    // S1
+    input logic [CTX_W-1:0] i_s1_ctx,
+    input logic [LEVEL_W-1:0] i_s1_level,
+    input logic [LEVEL_W-1:0] i_s1_child,
+    input logic i_s1_top,  // level nt reads ybar
+    input logic [1:0][2*DIGITS-1:0] i_s1_digits,  // [1] in-phase, signs over magnitudes 3
+    input logic [NT_MAX-1:0][R_W-1:0] i_s1_diag,  // per level
+    input logic [NT_MAX-1:0][METRIC_W-1:0] i_s1_shift,  // c L per level
+
     // S2
     input logic i_s2_valid,  // a turn with a child level
     input logic i_s2_root,
     input logic [LEVEL_W-1:0] i_s2_child,
-    input logic [1:0][NT_MAX-1:0] i_s2_stack_gate,  // rows read from the stack, [1] real
-    input logic [1:0][NUM_CTX-1:0][NT_MAX-1:0] i_s2_ybar_gate,  // rows read from ybar, per context
-    input logic [1:0][NT_MAX-1:0] i_s2_level_gate,  // the row of the level
-    input logic [NT_MAX-1:0] i_s2_child_gate,  // the row of the child
-    input logic [1:0][DIGITS-1:0] i_s2_neg,  // [1] in-phase, digit below 0
-    input logic [1:0][DIGITS-1:0] i_s2_neg3,  // copy for the terms of magnitude 3
-    input logic [1:0][DIGITS-1:0] i_s2_three,  // digit of magnitude 3
-    input logic [1:0][DIGITS-1:0] i_s2_minus_neg,  // copies for 8 - e
-    input logic [1:0][DIGITS-1:0] i_s2_minus_neg3,
-    input logic [1:0][DIGITS-1:0] i_s2_minus_three,
-    input logic [NT_MAX-1:0][1:0][DIGITS-1:0] i_s2_row_neg,  // copies per row of R
-    input logic [NT_MAX-1:0][1:0][DIGITS-1:0] i_s2_row_three,
-    input logic [1:0][1:0][1:0][DIGITS-1:0] i_s2_u_neg,  // copies for the child u, [1] times Re R
-    input logic [1:0][1:0][1:0][DIGITS-1:0] i_s2_u_neg3,  // [part][half][dimension]
-    input logic [1:0][1:0][1:0][DIGITS-1:0] i_s2_u_three,
-    input jsd_rval_t [1:0][WORD_ROWS-1:0] i_s2_word,  // R word of the level, [odd column][row]
-    input logic [1:0][1:0][WORD_ROWS-1:0] i_s2_word_gate,  // the child's element, [1] real
-    input logic [R_W-1:0] i_s2_diag,
-    input logic [R_W-1:0] i_s2_minus_diag,  // copy for 8 - e
-    input logic [METRIC_W-1:0] i_s2_child_shift,  // c L of the child
     input logic [R_W-1:0] i_s2_child_diag,
-    input jsd_rval_t [NT_MAX-1:0] i_s2_column,  // R[l][k] above the diagonal
+    input jsd_rval_t [1:0][WORD_ROWS-1:0] i_s2_word,  // R word of the level, [odd column][row]
     input jsd_yval_t [NUM_CTX-1:0][NT_MAX-1:0] i_s2_ybar,
     input logic [STACK_W-1:0] i_s2_stack,
 
@@ -139,6 +128,86 @@ module jsd_eng_calc
     return full_add(e[0], e[1], e[2]);
   endfunction
 
+  // S2 COPIES AND GATES
+  logic [1:0][DIGITS-1:0] s2_neg_r;  // [1] in-phase, digit below 0
+  logic [1:0][DIGITS-1:0] s2_three_r;  // digit of magnitude 3
+  // Each row of R has its own copy of the digits, gated by the row's use
+  // so that synthesis keeps the copies apart, which splits the fan-out of
+  // the digit selects. The residual 8 - e and both products of the child u
+  // have copies of their own, and the gates of the level row one per
+  // component. These copies must not be joined again.
+  logic [NT_MAX-1:0][1:0][DIGITS-1:0] s2_row_neg_r;
+  logic [NT_MAX-1:0][1:0][DIGITS-1:0] s2_row_three_r;
+  (* keep *) logic [1:0][DIGITS-1:0] s2_neg3_r;  // signs of the terms of magnitude 3
+  (* keep *) logic [1:0][DIGITS-1:0] s2_minus_neg_r;
+  (* keep *) logic [1:0][DIGITS-1:0] s2_minus_neg3_r;
+  (* keep *) logic [1:0][DIGITS-1:0] s2_minus_three_r;
+  (* keep *) logic [1:0][1:0][1:0][DIGITS-1:0] s2_u_neg_r;  // [1] times Re R, [half][dimension]
+  (* keep *) logic [1:0][1:0][1:0][DIGITS-1:0] s2_u_neg3_r;
+  (* keep *) logic [1:0][1:0][1:0][DIGITS-1:0] s2_u_three_r;
+  logic [R_W-1:0] s2_diag_r;
+  (* keep *) logic [R_W-1:0] s2_minus_diag_r;
+  logic [METRIC_W-1:0] s2_child_shift_r;
+  (* keep *) logic [1:0][NT_MAX-1:0] s2_stack_gate_r;  // [1] real
+  (* keep *) logic [1:0][NUM_CTX-1:0][NT_MAX-1:0] s2_ybar_gate_r;
+  (* keep *) logic [1:0][NT_MAX-1:0] s2_level_gate_r;
+  logic [NT_MAX-1:0] s2_child_gate_r;
+  // The word half of the level has a select copy per row and component,
+  // and the child's element of the word a gate per position.
+  (* keep *) logic [WORD_ROWS-1:0][1:0] s2_half_r;
+  (* keep *) logic [1:0][1:0][WORD_ROWS-1:0] s2_word_gate_r;  // [1] real
+
+  always_ff @(posedge i_clk) begin
+    for (int unsigned d = 0; d < 2; d++) begin
+      {s2_neg_r[d], s2_three_r[d]} <= i_s1_digits[d];
+      {s2_minus_neg_r[d], s2_minus_three_r[d]} <= i_s1_digits[d];
+      s2_neg3_r[d] <= i_s1_digits[d][2*DIGITS-1-:DIGITS];
+      s2_minus_neg3_r[d] <= i_s1_digits[d][2*DIGITS-1-:DIGITS];
+      for (int unsigned part = 0; part < 2; part++) begin
+        for (int unsigned half = 0; half < 2; half++) begin
+          s2_u_three_r[part][half][d] <= i_s1_digits[d][DIGITS-1:0];
+          s2_u_neg_r[part][half][d]   <= i_s1_digits[d][2*DIGITS-1-:DIGITS];
+          s2_u_neg3_r[part][half][d]  <= i_s1_digits[d][2*DIGITS-1-:DIGITS];
+        end
+      end
+      for (int unsigned l = 0; l < NT_MAX; l++) begin
+        {s2_row_neg_r[l][d], s2_row_three_r[l][d]} <= LEVEL_W'(l) < i_s1_level ? i_s1_digits[d] : '0;
+      end
+    end
+    s2_diag_r        <= i_s1_diag[i_s1_level];
+    s2_minus_diag_r  <= i_s1_diag[i_s1_level];
+    s2_child_shift_r <= i_s1_shift[i_s1_child];
+    for (int unsigned l = 0; l < NT_MAX; l++) begin
+      for (int unsigned d = 0; d < 2; d++) begin
+        s2_stack_gate_r[d][l] <= !i_s1_top && LEVEL_W'(l) <= i_s1_level;
+        for (int unsigned c = 0; c < NUM_CTX; c++) begin
+          s2_ybar_gate_r[d][c][l] <= i_s1_top && i_s1_ctx == CTX_W'(c) && LEVEL_W'(l) <= i_s1_level;
+        end
+        s2_level_gate_r[d][l] <= LEVEL_W'(l) == i_s1_level;
+      end
+      s2_child_gate_r[l] <= LEVEL_W'(l) == i_s1_child;
+    end
+    s2_half_r <= {WORD_ROWS * 2{i_s1_level[0]}};
+    for (int unsigned d = 0; d < 2; d++) begin
+      for (int unsigned h = 0; h < 2; h++) begin
+        for (int unsigned row = 0; row < WORD_ROWS; row++) begin
+          s2_word_gate_r[d][h][row] <= LEVEL_W'(row) == i_s1_child && i_s1_level[0] == 1'(h);
+        end
+      end
+    end
+  end
+
+  // Rows at and below the level's own row are zero in its R word.
+  jsd_rval_t [NT_MAX-1:0] s2_column;
+
+  always_comb begin
+    s2_column = '0;
+    for (int unsigned row = 0; row < WORD_ROWS; row++) begin
+      s2_column[row].re = s2_half_r[row][1] ? i_s2_word[1][row].re : i_s2_word[0][row].re;
+      s2_column[row].im = s2_half_r[row][0] ? i_s2_word[1][row].im : i_s2_word[0][row].im;
+    end
+  end
+
   // S2: RESIDUALS, CHILD PARTIAL SUMS AND CHILD U
   psums_t                          s2_psum;
   logic   [       1:0][WIDE_W-1:0] s2_plus;  // e + 8
@@ -159,10 +228,10 @@ module jsd_eng_calc
     jsd_rval_t                                    r_child;
     logic      [1:0][PSUM_W-1:0]                  b_row;
     logic      [1:0][PSUM_W-1:0]                  u_row;
-    flip    = ~i_s2_neg;
-    flip3   = ~i_s2_neg3;
-    u_flip  = ~i_s2_u_neg;
-    u_flip3 = ~i_s2_u_neg3;
+    flip    = ~s2_neg_r;
+    flip3   = ~s2_neg3_r;
+    u_flip  = ~s2_u_neg_r;
+    u_flip3 = ~s2_u_neg3_r;
     b_row   = '0;
     u_row   = '0;
     r_child = '0;
@@ -173,27 +242,27 @@ module jsd_eng_calc
       s2_psum[l] = '0;
       for (int unsigned d = 0; d < 2; d++) begin
         if (l < STACK_LANES) begin
-          s2_psum[l][d] = i_s2_stack[(2*l+d)*PSUM_W+:PSUM_W] & {PSUM_W{i_s2_stack_gate[d][l]}};
+          s2_psum[l][d] = i_s2_stack[(2*l+d)*PSUM_W+:PSUM_W] & {PSUM_W{s2_stack_gate_r[d][l]}};
         end
       end
       for (int unsigned c = 0; c < NUM_CTX; c++) begin
         s2_psum[l][1] = s2_psum[l][1]
-            | (PSUM_W'(i_s2_ybar[c][l].re) & {PSUM_W{i_s2_ybar_gate[1][c][l]}});
+            | (PSUM_W'(i_s2_ybar[c][l].re) & {PSUM_W{s2_ybar_gate_r[1][c][l]}});
         s2_psum[l][0] = s2_psum[l][0]
-            | (PSUM_W'(i_s2_ybar[c][l].im) & {PSUM_W{i_s2_ybar_gate[0][c][l]}});
+            | (PSUM_W'(i_s2_ybar[c][l].im) & {PSUM_W{s2_ybar_gate_r[0][c][l]}});
       end
       for (int unsigned d = 0; d < 2; d++) begin
-        b_row[d] = b_row[d] | (s2_psum[l][d] & {PSUM_W{i_s2_level_gate[d][l]}});
+        b_row[d] = b_row[d] | (s2_psum[l][d] & {PSUM_W{s2_level_gate_r[d][l]}});
       end
-      u_row = u_row | (s2_psum[l] & {2 * PSUM_W{i_s2_child_gate[l]}});
+      u_row = u_row | (s2_psum[l] & {2 * PSUM_W{s2_child_gate_r[l]}});
     end
 
     // The child's element of R is taken from the word by gates that S1
     // prepared, without the half select of the column.
     for (int unsigned h = 0; h < 2; h++) begin
       for (int unsigned row = 0; row < WORD_ROWS; row++) begin
-        r_child.re = r_child.re | (i_s2_word[h][row].re & {R_W{i_s2_word_gate[1][h][row]}});
-        r_child.im = r_child.im | (i_s2_word[h][row].im & {R_W{i_s2_word_gate[0][h][row]}});
+        r_child.re = r_child.re | (i_s2_word[h][row].re & {R_W{s2_word_gate_r[1][h][row]}});
+        r_child.im = r_child.im | (i_s2_word[h][row].im & {R_W{s2_word_gate_r[0][h][row]}});
       end
     end
 
@@ -201,16 +270,16 @@ module jsd_eng_calc
     for (int unsigned d = 0; d < 2; d++) begin
       b = wide_t'($signed(b_row[d]));
       residual = b +
-          times_level($signed(i_s2_diag), {2{flip[d]}}, {2{flip3[d]}}, {2{i_s2_three[d]}});
-      plus = b + times_level($signed(i_s2_diag), {2{flip[d]}}, {2{flip3[d]}}, {2{i_s2_three[d]}}) +
+          times_level($signed(s2_diag_r), {2{flip[d]}}, {2{flip3[d]}}, {2{s2_three_r[d]}});
+      plus = b + times_level($signed(s2_diag_r), {2{flip[d]}}, {2{flip3[d]}}, {2{s2_three_r[d]}}) +
           8;
       minus = 8 - b + times_level(
         $signed(
-            i_s2_minus_diag
+            s2_minus_diag_r
         ),
-        {2{i_s2_minus_neg[d]}},
-        {2{i_s2_minus_neg3[d]}},
-        {2{i_s2_minus_three[d]}}
+        {2{s2_minus_neg_r[d]}},
+        {2{s2_minus_neg3_r[d]}},
+        {2{s2_minus_three_r[d]}}
       );
       s2_plus[d] = plus;
       s2_minus[d] = minus;
@@ -223,15 +292,15 @@ module jsd_eng_calc
       s2_child_pair[l][1] = reduce(
         {
           wide_t'($signed(s2_psum[l][1])),
-          level_terms(i_s2_column[l].re, ~i_s2_row_neg[l][1], i_s2_row_three[l][1]),
-          level_terms(i_s2_column[l].im, i_s2_row_neg[l][0], i_s2_row_three[l][0])
+          level_terms(s2_column[l].re, ~s2_row_neg_r[l][1], s2_row_three_r[l][1]),
+          level_terms(s2_column[l].im, s2_row_neg_r[l][0], s2_row_three_r[l][0])
         }
       );
       s2_child_pair[l][0] = reduce(
         {
           wide_t'($signed(s2_psum[l][0])),
-          level_terms(i_s2_column[l].re, ~i_s2_row_neg[l][0], i_s2_row_three[l][0]),
-          level_terms(i_s2_column[l].im, ~i_s2_row_neg[l][1], i_s2_row_three[l][1])
+          level_terms(s2_column[l].re, ~s2_row_neg_r[l][0], s2_row_three_r[l][0]),
+          level_terms(s2_column[l].im, ~s2_row_neg_r[l][1], s2_row_three_r[l][1])
         }
       );
     end
@@ -243,26 +312,26 @@ module jsd_eng_calc
       r_child.re,
       {u_flip[1][1][1], u_flip[1][0][1]},
       {u_flip3[1][1][1], u_flip3[1][0][1]},
-      {i_s2_u_three[1][1][1], i_s2_u_three[1][0][1]}
+      {s2_u_three_r[1][1][1], s2_u_three_r[1][0][1]}
     ) + times_level(
       r_child.im,
-      {i_s2_u_neg[0][1][0], i_s2_u_neg[0][0][0]},
-      {i_s2_u_neg3[0][1][0], i_s2_u_neg3[0][0][0]},
-      {i_s2_u_three[0][1][0], i_s2_u_three[0][0][0]}
-    ) + wide_t'(i_s2_child_shift) - wide_t'(i_s2_child_diag);
+      {s2_u_neg_r[0][1][0], s2_u_neg_r[0][0][0]},
+      {s2_u_neg3_r[0][1][0], s2_u_neg3_r[0][0][0]},
+      {s2_u_three_r[0][1][0], s2_u_three_r[0][0][0]}
+    ) + wide_t'(s2_child_shift_r) - wide_t'(i_s2_child_diag);
     s2_child_u[0] = wide_t'($signed(
         u_row[0]
     )) + times_level(
       r_child.re,
       {u_flip[1][1][0], u_flip[1][0][0]},
       {u_flip3[1][1][0], u_flip3[1][0][0]},
-      {i_s2_u_three[1][1][0], i_s2_u_three[1][0][0]}
+      {s2_u_three_r[1][1][0], s2_u_three_r[1][0][0]}
     ) + times_level(
       r_child.im,
       {u_flip[0][1][1], u_flip[0][0][1]},
       {u_flip3[0][1][1], u_flip3[0][0][1]},
-      {i_s2_u_three[0][1][1], i_s2_u_three[0][0][1]}
-    ) + wide_t'(i_s2_child_shift) - wide_t'(i_s2_child_diag);
+      {s2_u_three_r[0][1][1], s2_u_three_r[0][0][1]}
+    ) + wide_t'(s2_child_shift_r) - wide_t'(i_s2_child_diag);
   end
 
   // S3: COSTS
