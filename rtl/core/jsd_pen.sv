@@ -215,18 +215,21 @@ module jsd_pen
     logic [DIAG_W-1:0]  limit;
   } step_t;
 
+  // The positions below the visited rank and the removed one are a compare
+  // per position, so the rank enters no wide shift or decrement.
   function automatic step_t level_step(logic [DIAG_W-1:0] diag, logic [PAM_MAX-1:0] alive,
                                        logic [QAM_W-1:0] code, logic [PAM_W-1:0] rank_i,
                                        logic remove);
     logic  [PAM_MAX-1:0] kept;
+    logic  [PAM_MAX-1:0] below;
     logic  [PAM_MAX-1:0] closed;
     logic  [ DIAG_W-1:0] next_diag;
     step_t               step;
-    kept = alive;
-    if (remove) begin
-      kept[rank_i] = 1'b0;
+    for (int unsigned i = 0; i < PAM_MAX; i++) begin
+      kept[i]  = alive[i] && !(remove && PAM_W'(i) == rank_i);
+      below[i] = PAM_W'(i) < rank_i;
     end
-    if ((kept & ((PAM_MAX'(1) << rank_i) - 1'b1)) != '0) begin
+    if ((kept & below) != '0) begin
       step.diag  = diag;
       step.alive = kept;
       step.limit = DIAG_W'(rank_i) - 1'b1;
