@@ -34,17 +34,19 @@ module jsd_eng_formal
   logic [CTX_W-1:0]                         load_reg_ctx;
   logic                                     load_reg_first;
   logic                                     load_reg_last;
-  logic [NUM_CTX-1:0][CTX_W-1:0]            queue;
-  logic [CTX_W:0]                           queue_count;
   logic                                     cap_take;
   logic [CTX_W-1:0]                         cap_pick;
+
+  // Driven after flattening from inside the result queue and buffer
+  logic [NUM_CTX-1:0][CTX_W-1:0]            queue;
+  logic [CTX_W:0]                           queue_count;
   logic                                     cap_valid;
   logic                                     cap_killed;
   logic [ROB_W-1:0]                         cap_tag;
-  logic [ROB_W-1:0]                         res_tag;
   logic                                     res_empty;
-  logic [2:0]                               res_beat;  // driven after flattening
+  logic [2:0]                               res_beat;
   logic [2:0]                               res_last_beat;
+  logic [ROB_W-1:0]                         res_tag;
 
   logic first_r = 1'b1;
 
@@ -98,18 +100,12 @@ module jsd_eng_formal
     .s1_root       (s1_root),
     .s1_visit      (s1_visit),
     .s1_end        (s1_end),
-    .load_hit_r    (load_reg_hit),
-    .load_ctx_r    (load_reg_ctx),
-    .load_first_r  (load_reg_first),
-    .load_last_r   (load_reg_last),
-    .queue_r       (queue),
-    .queue_count_r (queue_count),
+    .load_hit      (load_reg_hit),
+    .load_ctx      (load_reg_ctx),
+    .load_first    (load_reg_first),
+    .load_last     (load_reg_last),
     .cap_take      (cap_take),
-    .cap_pick      (cap_pick),
-    .cap_valid_r   (cap_valid),
-    .cap_killed_r  (cap_killed),
-    .cap_tag_r     (cap_tag),
-    .res_empty     (res_empty)
+    .cap_pick      (cap_pick)
   );
 
   jsd_eng_flow #(
