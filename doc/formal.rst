@@ -18,10 +18,16 @@ accepts and which run as concurrent assertions in simulation. A bind file
 (``dv/formal/jsd_<unit>_bind.sv``) places the same checker, at full size,
 inside every instance of the unit in a unit testbench.
 
-The checkers read only the ports of their unit, with one exception. The
+The checkers read only the ports of their unit, with two exceptions. The
 slot checker also reads the reference counter of ``jsd_hbuf`` (``busy_r``,
 ``refs_r``, ``rq_pop`` and ``rq``), which the proof script brings out as
-ports with ``expose`` and the bind file connects by name.
+ports with ``expose`` and the bind file connects by name. The engine
+progress checker (``jsd_eng_flow``) reads the context state of
+``jsd_eng`` and the state of its result queue and result buffer (see
+Engine progress). The proof script brings out the signals of ``jsd_eng``
+with ``expose`` and joins those of ``jsd_eng_out`` and ``jsd_eng_res`` to
+the harness with ``connect`` after flattening, and the bind file names
+them hierarchically.
 
 Running
 -------
@@ -50,10 +56,13 @@ The proofs run at Nt up to 2 with 4- and 16-QAM, as the requirements ask.
   what Nt up to 2 with 16-QAM gives.
 * ``jsd_disp`` is read with two engines of four contexts, all eight
   requesting or only two of them.
-* ``jsd_eng`` is read whole, with its four contexts, stack and R RAMs. Its
-  vectors have Nt of 1 or 2, so each is one load beat, with a code of 1 or 2
-  per level and a bounded budget from Nt to 2. Metrics, R, ybar, clip and
-  kill bits are free, and the diagonal is kept non-negative.
+* ``jsd_eng`` is read with its four contexts, issue rotation, stage valids,
+  turn registers, load register, result queue and result buffer. The
+  datapath (``jsd_eng_calc``, ``jsd_eng_slice``), the enumerator, the soft
+  output and both RAMs are read as black boxes whose outputs are free in
+  every cycle. Its vectors have Nt of 1 or 2, so each is one load beat and
+  one result beat, with a code of 1 or 2 per level and a budget from Nt to
+  16 or unbounded. Kill bits and the result ready are free.
 * ``jsd_hbuf`` is read with its 64 slots and its staging RAM. The R and
   Q^H macros are read as black boxes whose read data is free, because no
   property reads matrix data. The environment uses two job indices, groups
@@ -113,13 +122,40 @@ assertion                            unit     property
 ``a_eng_progress``                   eng      a bounded vector's last result beat is taken within
                                               4 x budget + 32 cycles of its first load beat, not
                                               counting cycles in which the dispatcher leaves a gap
-                                              between its load beats or the result bus refuses a beat
+                                              between its load beats or the result bus refuses a
+                                              beat (stated as: its age plus its time left never
+                                              exceeds the bound, in a context, the result buffer
+                                              or the output register)
+``a_eng_search_time``                eng      a context reaches its end turn within
+                                              4 x budget + beats + 8 cycles of its first load beat
+``a_eng_visits_in_budget``           eng      a context never visits more pairs than its budget
+``a_eng_turn_used``                  eng      on its turn a searching context visits or ends, and
+                                              a loaded one takes its root turn or ends
+``a_eng_root_in_flight``             eng      a context whose root turn has issued leaves ROOT
+                                              before its next turn
+``a_eng_ctx_held``                   eng      the contexts that hold a vector are the ones the
+                                              checker follows, with the header and load beats of
+                                              that vector
+``a_eng_queue_done``                 eng      the result queue holds exactly the contexts in DONE,
+                                              each once
+``a_eng_buffer_held``                eng      the result buffer is busy exactly while it holds a
+                                              followed vector, and its beat counter is in range
+``a_eng_buffer_beats``               eng      the buffer's last beat is that of its vector, or 0
+                                              for a killed one
+``a_eng_out_held``                   eng      the output register holds a last beat while the
+                                              checker holds a vector there
+``a_eng_buffer_tag``                 eng      the captured result carries the tag of its vector
+``a_eng_result_tag``                 eng      every result beat carries the tag of the vector the
+                                              checker holds in the output register or the buffer
+``a_eng_formal_sizes``               eng      (harness only) every vector in the engine keeps the
+                                              sizes and budget range that the harness loads
 ``a_eng_in_flight``                  eng      the engine holds at most two vectors more than its
                                               contexts, the ones leaving through its result buffer
+                                              (simulation only)
 ``a_eng_result_owned``               eng      every result beat carries the tag of a loaded vector
-                                              that has not left yet
+                                              that has not left yet (simulation only)
 ``a_eng_tags_distinct``              eng      vectors in flight hold different tags (environment
-                                              check in simulation)
+                                              check, simulation only)
 ``a_hbuf_grant_free``                hbuf     a slot is granted only while nobody owns it
 ``a_hbuf_write_owned``               hbuf     a QR result is written only into an owned slot that
                                               waits for it, of the same job
@@ -140,8 +176,9 @@ assertion                            unit     property
                                               (environment check in simulation)
 ===================================  =======  ==========================================================
 
-Every assertion above also runs in simulation under the same name, in the
-checker that the bind files place in the unit (see Simulation).
+Every assertion above but ``a_eng_formal_sizes`` also runs in simulation
+under the same name, in the checker that the bind files place in the unit
+(see Simulation).
 
 Ring invariants
 ~~~~~~~~~~~~~~~
@@ -196,9 +233,8 @@ Environment
 * ``jsd_rob``: allocations and results are held until taken, results come
   for allocated live entries no earlier than 8 cycles after allocation, in
   one beat, at most once each. Kill bits and the output ready are free.
-* ``jsd_eng``: a load beat goes only to a requesting context, with a tag
-  that no vector in the engine holds. Kill bits and the result ready are
-  free.
+* ``jsd_eng``: a load beat goes only to a requesting context. Kill bits
+  and the result ready are free.
 * ``jsd_hbuf``: allocation requests, H beats and all other requests are
   held until taken, except an allocation of a killed job. Kill bits only
   rise. No allocation or H beat of a job follows its H end marker, which
@@ -224,7 +260,7 @@ Results
 -------
 
 Jobs marked full are unbounded proofs, by ``abc pdr`` or, for
-``csr_order_induction``, by k-induction. Bounded jobs use
+``csr_order_induction`` and ``eng_flow_k12``, by k-induction. Bounded jobs use
 ``abc bmc3`` and carry their depth in the task name. With ``smtbmc`` and
 yices the reorder buffer and dispatch runs stalled near step 10.
 
@@ -247,15 +283,13 @@ job (``make formal_<job>``)               unit          engine    depth    resul
 ``hbuf_bmc15``                            ``jsd_hbuf``  bmc3      15       pass          about 3 min
 ``csr_bmc28``                             ``jsd_csr``   bmc3      28       pass          106 s
 ``csr_order_induction``                   ``jsd_csr``   smtbmc    full     pass          see below
+``eng_flow_k12``                          ``jsd_eng``   smtbmc    full     pass          242 s
 ``pen_qam16`` (not in CI)                 ``jsd_pen``   pdr       full     undecided
 ``pen_mixed`` (not in CI)                 ``jsd_pen``   pdr       full     undecided
 ``llr_qam4`` (not in CI)                  ``jsd_llr``   pdr       full     undecided
 ``csr_order`` (not in CI)                 ``jsd_csr``   pdr       full     undecided
 ``csr_status`` (not in CI)                ``jsd_csr``   pdr       full     undecided
 ``csr_status_given_order`` (not in CI)    ``jsd_csr``   pdr       full     pass          see below
-``eng_bmc46`` (not in CI)                 ``jsd_eng``   bmc3      46       not run again
-``eng_cut_bmc46`` (not in CI)             ``jsd_eng``   bmc3      46       not finished
-``eng_cut_prove`` (not in CI)             ``jsd_eng``   pdr       full     undecided
 ``hbuf_reach`` (not in CI)                ``jsd_hbuf``  smtbmc    15       reached       73 s
 ========================================  ============  ========  =======  ============  ========
 
@@ -285,7 +319,8 @@ because no run on an idle machine was made. A later run of
 ``make formal JOBS=2``, with ``csr_order_induction`` added, passed every job
 in 58 minutes of wall time, while the machine ran at a load of 45 to 80.
 Its jobs took 288 s (``csr_order_induction``) to 1,114 s
-(``pen_bmc10_qam16``) of wall time each.
+(``pen_bmc10_qam16``) of wall time each. These runs predate ``eng_flow_k12``, and no run of
+the whole target has been made with it.
 
 The bounded depths are short against the sizes of the units, so we rely on
 the simulation mirrors for the deep states:
@@ -334,46 +369,69 @@ by name.
 Engine progress
 ~~~~~~~~~~~~~~~
 
-``eng_bmc46`` reads only the ports of ``jsd_eng``. It was last run on the
-four-stage engine before its stage split was redone, and its file list
-lacked ``jsd_eng_slice`` since that split, so it could not be read on the
-current engine until the list was fixed. It has not been run again.
+``eng_flow_k12`` proves the progress of the engine without a bound on
+time, by k-induction of length 12 (smtbmc with yices) on a cut engine.
+The datapath units, the enumerator, the soft output and both RAMs are
+black boxes whose outputs are free in every cycle. The engine keeps its
+context states, visit counts, issue rotation, stage valids, turn and
+prefetch registers, load register, result queue and result buffer, which
+is all that the bound depends on, because a context visits at most once
+per turn and the budget check reads no datapath value. Every behaviour of
+the engine is one of the cut engine, so a property proved on it holds on
+the engine. Whether a search descends, finds a leaf or runs out of pairs
+is free, so the proof covers every search outcome. The proof model has
+1,846 register bits, the checker included.
 
-After the reset in cycle 0 a context first requests in cycle 2. A vector of
-budget 2 granted in cycle g is late when it is still in the engine in cycle
-g + 42, and one of budget 1 in cycle g + 38. At depth 46 the property is
-therefore checked for vectors of budget 2 granted in cycles 2 and 3 and of
-budget 1 granted in cycles 2 to 7, while the other contexts load, search
-and compete for the result buffer around them. A vector granted later is
-not checked, and a bounded job shorter than about 40 steps checks no
-progress at all. The whole engine is large for the proof (about 46,000
-registers and 780,000 AIG nodes). On the old engine the SAT engine had used
-about 12 minutes of CPU when it passed its first 12 steps, with the
-conflicts growing about fourfold per step, and it was stopped there.
+The checker ``jsd_eng_flow`` follows each vector from its first load beat
+in its context, through its capture into the result buffer, to its last
+beat in the output register. For each vector it keeps an age, the cycles
+since its first load beat that are counted (all but those in which the
+result bus refuses a beat or the dispatcher leaves a gap between the load
+beats of the vector), and it works out the time left, the counted cycles
+until its last result beat if the result bus takes every beat from now on.
+Here d is the number of cycles until the next turn of the context, m its
+load beats and n its result beats (1 for hard output or a killed job):
 
-The ``cut`` jobs read the enumerator, the soft output, the two datapath
-stage modules and both RAM wrappers as black boxes and leave their outputs
-free in every cycle. The engine keeps its context states, visit counts,
-issue rotation, stage valids, turn registers, result queue and result
-buffer, which is all that the progress bound depends on, because a context
-visits at most once per turn and the budget check needs no datapath value.
-Every behaviour of the engine is one of the cut engine, so a property
-proved on it holds on the engine. The cut model has 1,545 registers and
-about 24,000 AIG nodes. Neither job closed on the current engine:
+===================================  ======================================
+where the vector is                  time left
+===================================  ======================================
+first beat in the load register,     beats still to come + 8 + 4 x budget
+or LOAD
+ROOT, before its root turn           d + 4 + 4 x (budget - visits)
+ROOT after its root turn, SEARCH     d + 4 x (budget - visits)
+DONE, place k of the result queue    time of the buffer + the sum of n + 2
+                                     over places 0 to k
+result buffer                        n + 1 in the cycle after the capture,
+                                     then the beats not yet sent
+output register                      0
+===================================  ======================================
 
-* ``make formal_eng_cut_bmc46`` passed 11 steps, the eleventh in 57 s, and
-  had not passed step 12 when it was stopped after 599 s of wall time. A
-  run from a copy of the job with an extra cell-splitting pass passed step
-  12 in 284 s and had not passed step 13 after about 7 minutes.
-* ``cut_prove`` (``abc pdr``), run from that copy, stopped at its limit of
-  3,600 s of wall time with one of the four assertions proved and the
-  others undecided (frame 22 at most, 1,536 s of PDR time).
+``a_eng_search_time`` bounds age plus time left by 4 x budget + m + 8
+while the vector is searched, and ``a_eng_progress`` by 4 x budget + 32
+everywhere. Age plus time left never grows from one cycle to the next,
+and the state invariants of the table of properties make both bounds
+inductive. The age grows in every counted cycle, so a vector that has not
+left after 4 x budget + 32 counted cycles breaks ``a_eng_progress``. At Nt up to 2
+every result is one beat, so a vector entering the queue has at most 14
+cycles left (2 in the buffer and 3 for each of three results ahead and
+its own), which gives 4 x budget + 23 at most.
 
-The machine ran at a load of 40 to 80 on its 8 cores during these runs. The
-progress of the engine is therefore still not proved, and ``sva_eng``
-checks the same property in simulation. An induction proof would need
-invariants that tie each vector of the checker to its context's state,
-visit count and place in the result queue, and those have not been written.
+The proof covers budgets from Nt to 16 and unbounded vectors, kill bits
+that rise and fall in any cycle and a result ready that is free. It does
+not cover vectors of more than one load or result beat (Nt above
+2), which the same invariants check in simulation only.
+
+``make formal_eng_flow_k12`` passed in 299 s of wall time and 242 s of CPU
+time, with the machine at a load of 31 to 34 on its 8 cores. Its base case
+is a bounded check of 12 steps and its induction step closes at length 12.
+It adds one job of about 4 minutes of CPU time to ``make formal``, no
+longer than its longest job before. With budgets up to 2 the same job
+passed in 65 s, and with budgets up to 1,024 its induction step had not
+closed after 8 minutes and was stopped, so the budget range stays at 16.
+
+The engine before this proof had a bounded job of depth 46 on the whole
+engine and two on the cut engine, none of which finished (the depth-46
+job on the cut engine passed 11 steps in 599 s). They are removed.
 
 Simulation
 ----------
@@ -387,7 +445,8 @@ simulator. ``sva_rob`` and ``sva_disp`` also pass in Verilator
 test          testbench                    checkers
 ============  ===========================  ==================================
 ``sva_eng``   engine unit testbench        ``jsd_pen_check``, ``jsd_llr_check``,
-                                           ``jsd_eng_check``
+                                           ``jsd_eng_check``, ``jsd_eng_flow``
+                                           at 4 x budget + 32
 ``sva_rob``   reorder buffer testbench     ``jsd_rob_check``
 ``sva_disp``  dispatch testbench, two      ``jsd_disp_check``
               contexts in use
@@ -397,11 +456,16 @@ test          testbench                    checkers
                                            ``jsd_csr_ring_inv``
 ============  ===========================  ==================================
 
+``jsd_eng_flow`` also runs in every engine of every top-level test of both
+builds and in ``unit_disp_drain``, at the dispatcher's allowance of
+4 x budget + 41 cycles (see the microarchitecture notes, section
+Admission). ``top_util_4x4_16`` and ``top_result_bus_8x8`` pass with it,
+and ``unit_disp_drain`` passes with it in the default simulator and in
+Verilator. The other top-level tests were not run with it on this branch.
+
 In ``sva_eng`` the progress checker sees a mix of budgets, result-bus ready
-low a quarter of the time and random load gaps. The engine testbench
-reports a least slack of 48 cycles against 4 x budget + 64 from load to
-result in that run, so every bounded vector also met 4 x budget + 32 by at
-least 16 cycles.
+low a quarter of the time and random load gaps, with vectors of up to two
+load beats and two result beats.
 
 To show that the checkers can fail, faults were planted in copies of the
 RTL outside the tree (these are deliberate test bugs, not part of the
@@ -437,19 +501,32 @@ product):
   64 entries. The proof ``csr_bmc28`` on the same copy failed at step 2
   on ``a_csr_doorbell``.
 * ``jsd_eng`` with the budget check inverted, so that a bounded search runs
-  until its tree is exhausted: ``sva_eng`` failed on ``a_eng_progress``. The
-  proof was not run on this copy.
+  until its tree is exhausted: ``sva_eng`` failed on ``a_eng_progress``.
+* ``jsd_eng`` with the budget check removed (a search is never spent):
+  ``eng_flow_k12`` passed its base case of 12 steps, in which no vector
+  can be late yet, and its induction step failed on ``a_eng_progress``,
+  ``a_eng_search_time`` and ``a_eng_visits_in_budget``, so the job failed
+  (undecided). This was run on the engine both before and after its split
+  into load, turn and result-queue modules.
+* ``jsd_eng_flow`` bound at the top level with a bound of 4 x budget + 12,
+  which no 4x4 vector can meet: ``top_util_4x4_16`` failed on
+  ``a_eng_progress`` in several engines. With 4 x budget + 32 instead,
+  ``top_result_bus_8x8`` passed, because its traffic does not reach four
+  six-beat results queued at one engine. ``unit_disp_drain`` builds that
+  case.
 
 Open points
 -----------
 
-* No unbounded proof covers the slot ownership of ``jsd_hbuf`` or the
-  progress of ``jsd_eng``. The progress proofs are bounded checks of the
-  first vectors after reset, and none of them finished on the current
-  engine.
-* The ring invariants of ``jsd_csr`` read internal registers of the unit
-  by name, in the proof through ``expose`` and in simulation through the
-  bind file.
-* No liveness is proved. Exactly-once release is proved as no early,
-  duplicate or out-of-order release, not as eventual release.
+* No unbounded proof covers the slot ownership of ``jsd_hbuf``.
+* The engine progress proof holds at one load beat and one result beat
+  (Nt up to 2). Longer vectors and the queue of six-beat results are
+  checked in simulation only.
+* The engine progress checker and the ring invariants of ``jsd_csr`` read
+  internal signals of their units by name, in the proof through
+  ``expose`` or ``connect`` and in simulation through the bind files. A
+  change of those names breaks the bind files and the proof script.
+* Liveness is proved only for the engine, as the bounded progress above.
+  Exactly-once release is proved as no early, duplicate or out-of-order
+  release, not as eventual release.
 * The slot checker reads four internal signals of ``jsd_hbuf`` by name.

@@ -330,7 +330,7 @@ Admission
 older vector has left. We keep one running bound on the release cycle of
 the youngest allocated entry. Each entry, in allocation order, moves it to
 ``max(bound, search end) + release time``, where the search end of a vector
-is its grant cycle plus 4 x budget plus 32 cycles of load and drain, and
+is its grant cycle plus 4 x budget plus 41 cycles of load and drain, and
 the release time is what the entry costs at the output: 4/3 cycle per
 output beat at the assumed rate of three beats in four cycles (one beat per
 16-byte chunk in the mm build, two in the stream build), at least two cycles
@@ -342,9 +342,36 @@ time, and it restarts when nothing older is unreleased. A vector is granted
 when the bound it would produce is within its deadline. A vector behind an
 unreleased unbounded one waits for its release.
 
-The 32-cycle allowance is a contract: an engine delivers the last result
-beat of a vector, and the reorder buffer takes it, within 4 x budget + 32
-cycles of the grant while the result bus is not oversubscribed.
+The 41-cycle allowance is a contract: an engine delivers the last result
+beat of a vector, and the reorder buffer takes it, within 4 x budget + 41
+cycles of the grant while the result bus is not oversubscribed. It is the
+worst case of one engine whose result bus takes every beat:
+
+* From the first load beat to the end turn a context needs at most
+  4 x budget + m + 8 cycles for m load beats (up to 4): the load register,
+  up to four cycles to its root turn, the root turn, one turn per visit and
+  the end turn.
+* The result buffer of an engine holds one result of n beats for n + 2
+  cycles. When the other three contexts end in the three cycles before a
+  context, three results are ahead of it, and its last beat leaves
+  3 (n + 2) - 3 + (n + 2) cycles after its end turn, 29 cycles for n = 6
+  (8x8 4096-QAM soft output).
+* A context can only queue a second result once its first has been taken,
+  and within one buffer period only a vector killed at its root turn ends
+  that fast. Its result is one beat, so the wait stays below 29 cycles.
+
+This gives 4 + 8 + 29 = 41 cycles. The allowance was 32 cycles before,
+which the queue of three results exceeded by 9. ``unit_disp_drain`` loads
+four 8x8 4096-QAM soft vectors of budgets 11 down to 8 back to back into
+one engine at every alignment of the issue rotation, so that the four
+searches end in consecutive cycles, and fails any vector whose last result
+beat comes later than the allowance of ``jsd_disp`` permits. Its worst
+vector takes exactly 4 x budget + 41 cycles. On a copy of ``jsd_disp`` with
+the old allowance the test fails on 32 vectors. The head's own search end
+plus its largest record (7 chunks, 14 cycles) and one release cycle stays
+within the 64 cycles of the bound, which ``jsd_disp`` checks at
+elaboration. Engine utilization at the operating point is 94.6% with the
+new allowance (``make test TESTS=top_util_4x4_16``), against 94.5% before.
 
 The rule of the plan, which adds the transfer of every unreleased result to
 the latest search end, is stricter than needed. At the utilization point

@@ -2,7 +2,7 @@
 flow_k12 induction
 
 [options]
-timeout 900
+timeout 1800
 induction: mode prove
 induction: depth 12
 
@@ -18,7 +18,7 @@ smtbmc yices
 read_slang --ignore-assertions --ignore-timing --no-synthesis-define --blackboxed-module jsd_eng_calc --blackboxed-module jsd_eng_slice --blackboxed-module jsd_pen --blackboxed-module jsd_llr --blackboxed-module jsd_ram_2p jsd_pkg.sv jsd_regfile_model.sv fakeregfile_32x46.sv fakeregfile_64x64.sv fakeregfile_128x64.sv jsd_ram_2p_macro.sv jsd_ram_2p.sv jsd_pen.sv jsd_llr.sv jsd_eng_calc.sv jsd_eng_slice.sv jsd_eng_res.sv jsd_eng_load.sv jsd_eng_turn.sv jsd_eng_out.sv jsd_eng.sv --top jsd_eng
 # The invariants read the engine's context, queue and capture state.
 expose jsd_eng/state_r jsd_eng/visits_r jsd_eng/issue_ctx_r jsd_eng/hdr_r jsd_eng/code_r jsd_eng/s1_root jsd_eng/s1_visit jsd_eng/s1_end jsd_eng/load_hit jsd_eng/load_ctx jsd_eng/load_first jsd_eng/load_last jsd_eng/cap_take jsd_eng/cap_pick
-read_slang jsd_pkg.sv jsd_eng_flow.sv jsd_eng_formal.sv --top jsd_eng_formal
+read_slang jsd_pkg.sv jsd_eng_flow.sv jsd_eng_formal.sv --top jsd_eng_formal -G BUDGET_MAX=16
 hierarchy -top jsd_eng_formal
 proc
 cutpoint -blackbox

@@ -162,7 +162,7 @@ module jsd_eng_flow
   time_t             b_age_r;
   logic              a_last_out;
 
-  // Beats of the result of context c, unless it is killed.
+  // Result beats unless the result is killed
   function automatic logic [BEATS_W-1:0] result_beats(logic hard, logic [6:0] bits);
     return hard ? BEATS_W'(1) : BEATS_W'((bits + 7'd15) >> 4);
   endfunction
@@ -217,7 +217,6 @@ module jsd_eng_flow
   logic  [NUM_CTX-1:0] waiting;
   logic  [NUM_CTX-1:0] queued;
   logic  [NUM_CTX-1:0] queued_twice;
-  logic  [NUM_CTX-1:0] in_queue;
   logic  [CTX_W:0]     done_count;
 
   always_comb begin
@@ -236,7 +235,8 @@ module jsd_eng_flow
       wait_turn = CTX_W'(CTX_W'(c) - issue_ctx_r);
       limit[c] = (TIME_W'(budget_r[c]) << 2) + TIME_W'(SLACK);
       search_limit[c] = (TIME_W'(budget_r[c]) << 2) + TIME_W'(beats_r[c]) + TIME_W'(8);
-      period[c] = (hard_r[c] || killed_r[job_r[c]] ? TIME_W'(1) : TIME_W'(result_beats(1'b0, code_bits[c])))
+      period[c] = (hard_r[c] || killed_r[job_r[c]] ? TIME_W'(1)
+                                                   : TIME_W'(result_beats(1'b0, code_bits[c])))
                 + TIME_W'(2);
       work = (TIME_W'(budget_r[c]) - TIME_W'(visits_r[c])) << 2;
       searching[c] = 1'b0;
@@ -279,7 +279,6 @@ module jsd_eng_flow
         end
       end
     end
-    in_queue = queued;
   end
 
   // ASSERTIONS
@@ -337,7 +336,7 @@ module jsd_eng_flow
       || !(state_r[issue_ctx_r] == SEARCH || (state_r[issue_ctx_r] == ROOT && !root_r[issue_ctx_r]))
       || s1_visit || s1_end || s1_root);
 
-  // The root turn is in flight while a context stays in ROOT after it.
+  // A context whose root turn has issued leaves ROOT before its next turn.
   a_eng_root_in_flight :
   assert property (@(posedge i_clk) !i_rst_n
       || !(state_r[issue_ctx_r] == ROOT && root_r[issue_ctx_r]));
@@ -375,23 +374,25 @@ module jsd_eng_flow
   // The result queue holds exactly the waiting contexts, each once.
   a_eng_queue_done :
   assert property (@(posedge i_clk) !i_rst_n
-      || (queue_count_r <= (CTX_W + 1)'(NUM_CTX) && queued_twice == '0 && in_queue == waiting
+      || (queue_count_r <= (CTX_W + 1)'(NUM_CTX) && queued_twice == '0 && queued == waiting
           && done_count == queue_count_r));
 
-  // The result buffer holds a followed vector exactly while it is busy, and
-  // the output register holds a last beat exactly while slot B is held.
+  // The result buffer is busy exactly while slot A holds a vector.
   a_eng_buffer_held :
   assert property (@(posedge i_clk) !i_rst_n
       || (a_act_r == (cap_valid_r || !res_empty)
           && (!a_act_r || cap_valid_r || res_beat_r <= res_last_beat_r)));
 
+  // A captured result has the beats of its vector, or one if killed.
   a_eng_buffer_beats :
   assert property (@(posedge i_clk) !i_rst_n || !a_act_r || cap_valid_r || res_last_beat_r == '0
       || BEATS_W'(res_last_beat_r) + 1'b1 == a_beats_r);
 
+  // Slot B is held only while the output register holds a last beat.
   a_eng_out_held :
   assert property (@(posedge i_clk) !i_rst_n || !b_act_r || (o_res_valid && o_res.last));
 
+  // The captured result carries the tag of slot A.
   a_eng_buffer_tag :
   assert property (@(posedge i_clk) !i_rst_n || !a_act_r
       || (cap_valid_r ? cap_tag_r : res_tag_r) == a_tag_r);

@@ -4,7 +4,7 @@ module jsd_eng_formal
 #(
   parameter int unsigned CODE_MIN = 1,
   parameter int unsigned CODE_MAX = 2,
-  parameter int unsigned BUDGET_MAX = 2  // largest budget the dispatcher sends
+  parameter int unsigned BUDGET_MAX = 16  // largest budget the dispatcher sends
 ) (
   input logic                  i_clk,
   input logic                  i_rst_n,
