@@ -356,9 +356,12 @@ worst case of one engine whose result bus takes every beat:
   context, three results are ahead of it, and its last beat leaves
   3 (n + 2) - 3 + (n + 2) cycles after its end turn, 29 cycles for n = 6
   (8x8 4096-QAM soft output).
-* A context can only queue a second result once its first has been taken,
-  and within one buffer period only a vector killed at its root turn ends
-  that fast. Its result is one beat, so the wait stays below 29 cycles.
+* A context whose result has been taken can end again while the buffer is
+  still busy. A search of budget 1 ends no earlier than 11 cycles after
+  the capture of the previous result, and a vector killed at its root turn
+  has a one-beat result. We worked through such orders of ends by hand and
+  found none that waits longer than 29 cycles. No proof covers six-beat
+  results (see the formal notes, section Engine progress).
 
 This gives 4 + 8 + 29 = 41 cycles. The allowance was 32 cycles before,
 which the queue of three results exceeded by 9. ``unit_disp_drain`` loads
