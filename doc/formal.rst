@@ -459,9 +459,13 @@ test          testbench                    checkers
 ``jsd_eng_flow`` also runs in every engine of every top-level test of both
 builds and in ``unit_disp_drain``, at the dispatcher's allowance of
 4 x budget + 41 cycles (see the microarchitecture notes, section
-Admission). ``top_util_4x4_16`` and ``top_result_bus_8x8`` pass with it,
-and ``unit_disp_drain`` passes with it in the default simulator and in
-Verilator. The other top-level tests were not run with it on this branch.
+Admission). Every top-level test of ``dv/tests/mm.list`` and
+``dv/tests/stream.list`` was run with it in the default simulator and
+passed, but for the three that are listed as known issues
+(``top_rate_r1_2x2``, ``top_rate_r1_2x2_steady`` and
+``stream_util_4x4_16``), which fail on their rates as before and on no
+assertion. ``unit_disp_drain`` passes with it in the default simulator and
+in Verilator.
 
 In ``sva_eng`` the progress checker sees a mix of budgets, result-bus ready
 low a quarter of the time and random load gaps, with vectors of up to two
