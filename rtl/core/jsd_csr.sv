@@ -516,19 +516,24 @@ module jsd_csr
     end
   end
 
+  // The expected value is registered here, because Verilator 5.052 shares
+  // the state of a multi-cycle property among the copies of a generate loop.
   for (genvar c = 0; c < NUM_COUNTS; c++) begin : g_count_checks
+    logic               step_check_r;  // the last edge was out of reset and did not clear
+    logic [COUNT_W-1:0] count_next_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        step_check_r <= 1'b0;
+      end else begin
+        step_check_r <= !perf_clear;
+      end
+      count_next_r <= count_value[c] + (perf_en_r ? COUNT_W'(count_step[c]) : '0);
+    end
+
     a_count_step :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
-        i_rst_n
-    ) && !$past(
-        perf_clear
-    ) |-> count_value[c] == $past(
-        count_value[c]
-    ) + ($past(
-        perf_en_r
-    ) ? COUNT_W'($past(
-        count_step[c]
-    )) : '0));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        step_check_r |-> count_value[c] == count_next_r);
   end
 
   a_quiet_in_reset :

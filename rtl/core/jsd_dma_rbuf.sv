@@ -287,11 +287,24 @@ module jsd_dma_rbuf
     a_out_bound :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) out_count_r[s] <= 2'd2);
 
+    // The stall and the beat are registered here, because Verilator 5.052
+    // shares the state of a multi-cycle property among the copies of a
+    // generate loop.
+    logic                  pop_stall_r;
+    logic [AXI_DATA_W-1:0] pop_data_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        pop_stall_r <= 1'b0;
+      end else begin
+        pop_stall_r <= o_pop_valid[s] && !i_pop_ready[s];
+      end
+      pop_data_r <= o_pop_data[s];
+    end
+
     a_pop_held :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        o_pop_valid[s] && !i_pop_ready[s] |=> o_pop_valid[s] && $stable(
-        o_pop_data[s]
-    ));
+        pop_stall_r |-> o_pop_valid[s] && o_pop_data[s] === pop_data_r);
   end
 `endif
 

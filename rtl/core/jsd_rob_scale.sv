@@ -441,14 +441,27 @@ module jsd_rob_scale
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         passed_r[e] < (ENG_INDEX_W + 1)'(ENGINES));
   end
-`endif
 
+  // The stall and the beat are registered here, because Verilator 5.052
+  // shares the state of a multi-cycle property among the copies of a
+  // generate loop.
   for (genvar e = 0; e < ENGINES; e++) begin : g_engine_checks
+    logic     res_stall_r;
+    jsd_res_t res_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        res_stall_r <= 1'b0;
+      end else begin
+        res_stall_r <= i_res_valid[e] && !o_res_ready[e];
+      end
+      res_r <= i_res[e];
+    end
+
     a_beat_held :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_res_valid[e] && !o_res_ready[e] |=> i_res_valid[e] && $stable(
-        i_res[e]
-    ));
+        res_stall_r |-> i_res_valid[e] && i_res[e] === res_r);
   end
+`endif
 
 endmodule
