@@ -496,12 +496,33 @@ module jsd_csr
       i_apb_psel
   ));
 
+  // A waiting access may be left only when the reset input falls. The input
+  // drops PSEL at once and reaches this unit through a register in jsd_top,
+  // so the unit's own reset follows one edge later.
+  localparam int unsigned SETUP_W = APB_ADDR_W + 1 + APB_DATA_W + APB_DATA_W / 8;
+
+  logic               apb_wait_r;  // access phase without PREADY
+  logic               apb_left_r;  // that access left the bus without PREADY
+  logic [SETUP_W-1:0] apb_setup_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      apb_wait_r <= 1'b0;
+      apb_left_r <= 1'b0;
+    end else begin
+      apb_wait_r <= i_apb_psel && i_apb_penable && !o_apb_pready;
+      apb_left_r <= apb_wait_r && !i_apb_psel;
+    end
+    apb_setup_r <= {i_apb_paddr, i_apb_pwrite, i_apb_pwdata, i_apb_pstrb};
+  end
+
   a_apb_setup_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_apb_psel && i_apb_penable && !o_apb_pready
-      |=> i_apb_psel && $stable(
-      {i_apb_paddr, i_apb_pwrite, i_apb_pwdata, i_apb_pstrb}
-  ));
+      apb_wait_r && i_apb_psel
+      |-> {i_apb_paddr, i_apb_pwrite, i_apb_pwdata, i_apb_pstrb} === apb_setup_r);
+
+  a_apb_left_for_reset :
+  assert property (@(posedge i_clk) apb_left_r |-> !i_rst_n);
 
   a_killed_is_rung :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_killed & ~rung_mask) == '0);

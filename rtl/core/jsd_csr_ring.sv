@@ -71,7 +71,10 @@ module jsd_csr_ring
   assign launcher_read = state_r == L_IDLE && i_enable && check_idx_r != i_prod_idx
       && win_state_r == W_IDLE;
   assign window_read = win_state_r == W_IDLE && i_win_req && !launcher_read;
-  assign window_write = win_state_r == W_DATA && i_win_write;
+  // A write lands only while its access is still on the bus. The reset input
+  // drops PSEL a cycle before this unit's reset copy follows, and the access
+  // left then must write nothing.
+  assign window_write = win_state_r == W_DATA && i_win_req && i_win_write;
 
   // Word writes merge into the stored entry, because the macro has no write mask.
   always_comb begin

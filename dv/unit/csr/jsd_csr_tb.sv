@@ -489,6 +489,33 @@ module jsd_csr_tb
     expect_eq("launch after reset", 64'(launched[0].job), 64'd0);
     expect_eq("ring kept over reset", 64'(launched[0].params.nsc), 64'd256);
 
+    // RING WRITE LEFT BY A RESET
+    // In the block the reset input gates PSEL at once and reaches this unit
+    // through a register, so a waiting ring access is dropped one cycle
+    // before the unit enters reset. Its write must not land.
+    wr(12'h800 + 12'd72, 32'h1111_2222);
+    @(negedge clk);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b1;
+    paddr   = 12'h800 + 12'd72;
+    pwdata  = 32'hDEAD_BEEF;
+    pstrb   = 4'hF;
+    @(negedge clk);
+    penable = 1'b1;
+    @(posedge clk);
+    expect_eq("ring write waits", 64'(pready), 64'd0);
+    @(negedge clk);
+    psel    = 1'b0;
+    penable = 1'b0;
+    @(posedge clk);
+    rst_n <= 1'b0;  // reset copy of the unit, one edge after the input
+    repeat (3) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    rd_check(12'h800 + 12'd72, 32'h1111_2222);
+    rd_check(REG_PROD_IDX, 32'd0);
+
     if (failures == 0) begin
       $display("%0d checks", checks);
       $display("TEST PASSED");
