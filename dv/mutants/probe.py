@@ -4,12 +4,12 @@
 Usage: probe.py [--ids P1,P3] [--sim default|verilator] [--jobs N]
 
 Each row of probes.tsv names one line to change in a copy of the tree under
-build/probes/<id>-<sim>/, the listed test that runs through it, and the
-assertion that must fire, by its path below the testbench top. A row passes
-when the test passes on an unmutated copy, fails on the mutated copy, and its
-log names that path. The path is printed only by a failing assertion, so any
-other failure of the test does not count. A run stopped by the wall-clock
-limit fails the row.
+build/probes/<id>-<sim>/, the listed test that runs through it, and a text
+that only the expected failure prints: the path of an assertion below the
+testbench top, or the message of a testbench check. A row passes when the
+test passes on an unmutated copy, fails on the mutated copy, and its log
+holds that text, so any other failure of the test does not count. A run
+stopped by the wall-clock limit fails the row.
 """
 import argparse
 import concurrent.futures
@@ -74,8 +74,8 @@ def probe(row, sim):
     if "timed out" in detail:
         return False, f"{row['test']} {detail}, which is no failure of the assertion"
     if row["fires"] not in log:
-        return False, f"{row['test']} fails ({detail}) but {row['fires']} did not fire"
-    return True, f"{row['fires']} fired in {row['test']}"
+        return False, f"{row['test']} fails ({detail}) but printed no '{row['fires']}'"
+    return True, f"'{row['fires']}' in {row['test']}"
 
 
 def main():
