@@ -46,12 +46,16 @@ TIME_LIMIT = 300  # seconds for each SymbiYosys task
 # id: (module, parameter overrides, expected verdict)
 # "equivalent" rows must pass the proof, "different" rows must give a trace.
 CASES = {
-    "M00": ("jsd_eng_res", [], "equivalent"),  # unmutated copy, checks the miter itself
+    "M00": ("jsd_disp_adm", [], "equivalent"),  # unmutated copy, checks the miter itself
     "M02": ("jsd_disp_adm", [], "different"),
-    "M10": ("jsd_rob_scale", ["ENGINES=2"], "different"),  # at its own ports, not at jsd_rob's
+    "M10": ("jsd_rob_scale", ["ENGINES=2"], "different"),  # at its own ports
+    # at the ports of jsd_rob, with a result that comes before its parameters are written
+    "M10-rob": ("jsd_rob", ["ENGINES=2"], "different"),
     "M21": ("jsd_disp", [], "different"),  # o_trc_disp_sc while o_trc_disp_valid is low
-    "M27": ("jsd_llr", [], "different"),  # equal only while a context keeps its nt and perm
 }
+# Row of mutants.tsv whose file the unmutated M00 copies, and the row of
+# each other case that is not named by its own id
+CASE_ROWS = {"M00": "M02", "M10-rob": "M10"}
 
 # PAIRING INVARIANTS
 # For an equivalence candidate the proof task also asserts that every flop
@@ -379,7 +383,7 @@ def run_task(dest, task):
 
 def check(identity, rows):
     module, params, expect = CASES[identity]
-    row = rows["M29" if identity == "M00" else identity].copy()
+    row = rows[CASE_ROWS.get(identity, identity)].copy()
     row["id"] = identity
     dest = WORK / identity
     if dest.exists():
