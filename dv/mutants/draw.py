@@ -10,6 +10,9 @@ Usage:
   draw.py --reanchor            move each row's line number to where its unchanged
                                 old text now stands (the nearest exact match)
   draw.py --make-seed PHRASE F  write a random source for shuf from a phrase
+  draw.py --pick FILE:LINE --reason T
+                                add one row on a chosen candidate line that no
+                                drawn row covers, with its operator by the rule below
 
 Candidate lines come from the unit files rtl/core/jsd_*.sv, without
 jsd_top.sv, the unit packages and the generated constant tables. A candidate is a statement line that is
@@ -29,6 +32,10 @@ The operators are tried in the order of OPERATORS. Row n (counting from 0
 over the whole table) takes applicable operator n modulo the number that
 apply to its line.
 
+A picked row is added for a line that a review found uncovered. The line must
+be a candidate, and its operator follows the same rule as a drawn row. Its
+reason is printed with the notes of the table.
+
 A row that leaves the table keeps its id in retired.tsv. A later draw numbers
 its rows on from the highest id in either file, so an id is never given
 twice.
@@ -41,6 +48,7 @@ import re
 import subprocess
 import sys
 import tempfile
+import textwrap
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
@@ -48,6 +56,7 @@ HERE = Path(__file__).resolve().parent
 TABLE = HERE / "mutants.tsv"
 RST = HERE / "mutants.rst"
 RETIRED = HERE / "retired.tsv"
+PICKED = HERE / "picked.tsv"  # id and reason of each picked row
 SEED = HERE / "seed.bin"
 FIRST_DRAW = 30
 FIELDS = ["id", "file", "line", "class", "operator", "old", "new", "test", "result"]
@@ -285,6 +294,18 @@ def op_drop_negation(code, span):
     return replace_first(code, span, r"(?<![!~=])[!~](?![=^&|])", lambda m: "")
 
 
+def op_hold_register(code, span):
+    """A register keeps its old value in place of the one it loads."""
+    if code[span[0] - 2:span[0]] != "<=" or not code.rstrip().endswith(";"):
+        return None
+    target = code[:span[0] - 2].strip()
+    if not re.fullmatch(r"[\w.]+(\[[^\]]+\])*", target):
+        return None
+    if code[span[0]:].strip() == target + ";":
+        return None
+    return code[:span[0]] + " " + target + ";"
+
+
 OPERATORS = [
     ("invert condition", op_invert_condition),
     ("swap == and !=", op_equality),
@@ -294,6 +315,7 @@ OPERATORS = [
     ("constant to 0 or 1", op_constant),
     ("drop a term", op_drop_term),
     ("drop a negation", op_drop_negation),
+    ("hold a register", op_hold_register),  # added with the first picked row
 ]
 
 
@@ -521,6 +543,11 @@ def write_rst(rows):
                   "These rows left the table. Their ids are not given again.", ""]
         lines += [f"* {row['id']} (``{row['file']}``): {row['reason']}" for row in retired]
     lines += ["", "Notes", "-----", ""] + NOTES
+    if PICKED.exists():
+        with open(PICKED, newline="") as table:
+            for row in csv.DictReader(table, delimiter="\t"):
+                lines += textwrap.wrap(f"* {row['id']} was picked, not drawn: {row['reason']}",
+                                       width=74, subsequent_indent="  ")
     RST.write_text("\n".join(lines) + "\n")
 
 
@@ -564,6 +591,26 @@ def draw(count, seed_file, rows):
                          operator=operator, old=raw.strip(), new=mutate(raw, operator).strip(),
                          test=test_for(path, tests), result="not run"))
         rows[-1]["class"] = rows[-1].pop("kind")
+    return rows
+
+
+def pick(rows, where):
+    """Add one row on the candidate line FILE:LINE, with the operator rule of a draw."""
+    relative, _, number = where.rpartition(":")
+    path = ROOT / relative
+    if path not in unit_files() or not number.isdigit():
+        raise SystemExit(f"{where} is not a line of a unit file")
+    if (relative, number) in {(row["file"], row["line"]) for row in rows}:
+        raise SystemExit(f"{where} has a row already")
+    found = [c for c in candidates(path) if c[0] == int(number)]
+    if not found:
+        raise SystemExit(f"{where} is not a candidate line")
+    _, raw, kind, applicable = found[0]
+    operator = applicable[len(rows) % len(applicable)]
+    rows.append({"id": f"M{next_id_number(rows):02d}", "file": relative, "line": number,
+                 "class": kind, "operator": operator, "old": raw.strip(),
+                 "new": mutate(raw, operator).strip(), "test": test_for(path, listed_tests()),
+                 "result": "not run"})
     return rows
 
 
@@ -611,6 +658,7 @@ def main():
     parser.add_argument("--list", action="store_true", help="print the candidate lines and stop")
     parser.add_argument("--retire", metavar="ID", help="move a row to retired.tsv")
     parser.add_argument("--reason", help="why the retired row left: does not build, or line gone")
+    parser.add_argument("--pick", metavar="FILE:LINE", help="add a row on a chosen candidate line")
     args = parser.parse_args()
 
     if args.make_seed:
@@ -639,6 +687,17 @@ def main():
         write_table(rows)
         write_rst(rows)
         print(f"{args.retire} retired, {len(rows)} rows left")
+        return 0
+    if args.pick:
+        if not args.reason:
+            print("a picked row needs its --reason")
+            return 1
+        rows = pick(rows, args.pick)
+        picked = PICKED.read_text() if PICKED.exists() else "id\treason\n"
+        PICKED.write_text(picked + f"{rows[-1]['id']}\t{args.reason}\n")
+        write_table(rows)
+        write_rst(rows)
+        print(f"{rows[-1]['id']} added on {args.pick} ({args.reason}), {len(rows)} rows")
         return 0
     if args.add is None:
         if rows:
