@@ -9,7 +9,10 @@ that only the expected failure prints: the path of an assertion below the
 testbench top, or the message of a testbench check. A row passes when the
 test passes on an unmutated copy, fails on the mutated copy, and its log
 holds that text, so any other failure of the test does not count. A run
-stopped by the wall-clock limit fails the row.
+stopped by the wall-clock limit fails the row. A row runs only in the
+simulators of its last column. Verilator stops at the first failed
+assertion, so a testbench check that comes later is probed in the other
+simulator alone.
 """
 import argparse
 import concurrent.futures
@@ -93,6 +96,10 @@ def main():
         if len(rows) != len(wanted):
             print(f"unknown ids in {args.ids}")
             return 1
+    rows = [row for row in rows if args.sim in row["sims"].split()]
+    if not rows:
+        print(f"no probe runs in the simulator {args.sim}")
+        return 1
     WORK.mkdir(parents=True, exist_ok=True)
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         outcomes = list(pool.map(lambda row: probe(row, args.sim), rows))
