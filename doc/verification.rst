@@ -593,6 +593,106 @@ runs, took 15 minutes (top-level build 847 s) and gave the same figures,
 now including ``top_cover_corners``. It has not been timed on an idle
 machine or on 2 cores.
 
+Assertions
+----------
+
+Every unit carries concurrent assertions at the end of its module, and they
+run in every unit and top-level test in both simulators. A few of them were
+shown to fire on a deliberate test bug, each applied to a copy of the tree
+by ``dv/mutants/probe.py``. A row of ``dv/mutants/probes.tsv`` changes one
+line of the copy and names the test that runs through it and the text that
+only the expected failure prints, which is the path of the assertion or
+the message of a testbench check. The script runs the test on an
+unmutated copy, which must pass, and then on the mutated copy, which must
+fail with that text in its log. A run stopped by its wall-clock limit
+counts as a failed row.
+
+.. code-block:: sh
+
+   python3 dv/mutants/probe.py
+   python3 dv/mutants/probe.py --sim verilator
+
+=====  =============================  ===============================================  ============
+probe  fires                          test bug                                         test
+=====  =============================  ===============================================  ============
+P1     ``a_pop_held`` of              the y port of the landing buffer moves its head  ``unit_dma``
+       ``jsd_dma_rbuf``, copy 1       in every cycle with a beat, taken or not
+P2     ``a_beat_held`` of             engine 1 of the testbench sends its next beat    ``unit_rob``
+       ``jsd_rob_scale``, copy 1      without a ready
+P3     ``a_count_step`` of            the ``BUSY`` counter loses the carry into its    ``unit_csr``
+       ``jsd_csr``, copy 1            high half
+P4     ``a_apb_left_for_reset`` of    the testbench leaves a waiting ring access       ``unit_csr``
+       ``jsd_csr``                    without the reset that must follow
+P5     ring read-back check of        a ring window write lands without its access     ``unit_csr``
+       ``unit_csr``                   (the line before the fix below)
+P6     ``a_up_rank_late`` of          mutant M35, the copy of the diagonal that forms  ``unit_eng``
+       ``jsd_eng_turn``               the late quadrature rank keeps its old value
+P7     model check of ``unit_eng``    the same as P6, default simulator only           ``unit_eng``
+=====  =============================  ===============================================  ============
+
+Every probe fired in both simulators, P7 in the default one. Verilator
+stops at the first failed assertion, which for M35 is ``a_up_rank_late``,
+so the testbench's own comparison with the model is probed in the default
+simulator alone, where it reported wrong LLR lanes and levels of vectors
+16 and 17. The default simulator took under a minute for all rows and
+Verilator about 2 minutes for P1 to P5, with its builds.
+
+Assertions in generate loops
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Verilator 5.052 shares the state of a ``|=>`` or ``$past`` property among
+the copies of a generate loop. An assertion in a loop therefore reads the
+earlier cycle from a register of its own copy and checks in the current
+cycle. ``a_next_mask_on_grid`` of ``jsd_pen`` was the first, and
+``a_pop_held`` of ``jsd_dma_rbuf``, ``a_beat_held`` of ``jsd_rob_scale``
+and ``a_count_step`` of ``jsd_csr`` now have the same form. Probes P1 to
+P3 break one copy of each loop only (index 1), and the path that fired is
+that copy's in both simulators.
+
+Reset window of ``jsd_csr``
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``jsd_top`` gates ``PSEL`` and ``PREADY`` with the reset input at once, and
+the units take their reset from registered copies one edge later. An APB
+access that waits in the ring window when the reset input falls therefore
+leaves the port of ``jsd_csr`` one cycle before the unit enters reset.
+``unit_csr`` drives the unit as ``jsd_top`` does: a ring write waits for its
+data cycle, ``PSEL`` and ``PENABLE`` fall, and the unit's reset follows at
+the next edge. After the reset it reads the word back.
+
+Before the fix the write landed in the ring, because the window wrote in its
+data cycle without looking at the access, and ``a_apb_setup_stable`` failed
+in Verilator. The default simulator did not report the assertion, because
+the disable condition of a concurrent assertion reads the reset as it is
+after the edge, and the unit's reset copy falls at that same edge. The
+specification accepts no transfer in reset, so both the logic and the
+assertion were wrong:
+
+* the window writes a word only while its access is still on the bus;
+* ``a_apb_setup_stable`` checks the held address, direction, data and
+  strobes only while ``PSEL`` stays high, and ``a_apb_left_for_reset``
+  allows a waiting access to leave only when the unit's reset follows at
+  the next edge.
+
+``unit_csr`` passes in both simulators after the fix, and P4 and P5 show
+that each of the two checks fails on the fault that it guards.
+
+Mutants
+-------
+
+The mutant table (``dv/mutants/mutants.rst``) lists deliberate test bugs,
+one changed line each, with the test that must catch it. ``make mutants``
+applies each to a copy of the tree and runs its test there (see the notes
+of the table). A survivor is proved equivalent by ``make mutants_equiv``
+(see the mutant equivalence notes), or waived with its reason.
+
+M35 was added for the copy of the diagonal in ``jsd_pen`` that forms the
+quadrature rank of the pair above in S3, which no drawn row covered. No
+operator of the draw script applied to that line, so the script got a
+ninth operator, a register that keeps its old value, and a way to pick
+a line (``draw.py --pick``), with the reason kept in the table's notes.
+``unit_eng`` kills M35, and ``a_up_rank_late`` fires on it (P6).
+
 Status
 ------
 
