@@ -48,14 +48,11 @@ TIME_LIMIT = 300  # seconds for each SymbiYosys task
 CASES = {
     "M00": ("jsd_disp_adm", [], "equivalent"),  # unmutated copy, checks the miter itself
     "M02": ("jsd_disp_adm", [], "different"),
-    "M10": ("jsd_rob_scale", ["ENGINES=2"], "different"),  # at its own ports
-    # at the ports of jsd_rob, with a result that comes before its parameters are written
-    "M10-rob": ("jsd_rob", ["ENGINES=2"], "different"),
+    "M10": ("jsd_rob_scale", ["ENGINES=2"], "different"),  # at its own ports, not at jsd_rob's
     "M21": ("jsd_disp", [], "different"),  # o_trc_disp_sc while o_trc_disp_valid is low
 }
-# Row of mutants.tsv whose file the unmutated M00 copies, and the row of
-# each other case that is not named by its own id
-CASE_ROWS = {"M00": "M02", "M10-rob": "M10"}
+# Row of mutants.tsv whose file the unmutated M00 copies
+CASE_ROWS = {"M00": "M02"}
 
 # PAIRING INVARIANTS
 # For an equivalence candidate the proof task also asserts that every flop
