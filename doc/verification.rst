@@ -693,6 +693,15 @@ ninth operator, a register that keeps its old value, and a way to pick
 a line (``draw.py --pick``), with the reason kept in the table's notes.
 ``unit_eng`` kills M35, and ``a_up_rank_late`` fires on it (P6).
 
+M10 stays waived. It writes an index into the slot at ``nt`` of a stored
+hard row, which ``jsd_rob_out`` never sends, provided that a result comes
+after the parameters of its entry are written, as the unit testbench and
+the formal environment of ``jsd_rob`` assume. A miter at the ports of
+``jsd_rob``, whose inputs are free, stayed undecided at its 300 s limit
+(no bmc trace, no pdr proof), and a proof under the environment's rules
+needs an invariant that ties each stored row to its entry, which has not
+been written.
+
 Status
 ------
 
