@@ -647,7 +647,10 @@ cycle. ``a_next_mask_on_grid`` of ``jsd_pen`` was the first, and
 ``a_pop_held`` of ``jsd_dma_rbuf``, ``a_beat_held`` of ``jsd_rob_scale``
 and ``a_count_step`` of ``jsd_csr`` now have the same form. Probes P1 to
 P3 break one copy of each loop only (index 1), and the path that fired is
-that copy's in both simulators.
+that copy's in both simulators. The earlier form of ``a_count_step`` also
+fired on P3 in Verilator, so the fault of the shared state shows as false
+failures of other copies, as it did for ``a_next_mask_on_grid`` from a
+random start, and not in this probe.
 
 Reset window of ``jsd_csr``
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
