@@ -35,7 +35,6 @@ module jsd_eng_slice
   // (-2^18, 2^24 - 128], so u is clamped to 25 bits for the compares.
   localparam int unsigned U_W = METRIC_W + 1;
   localparam int unsigned CMP_W = U_W + 2;
-  localparam int unsigned DIAG_LOW_W = R_W / 2;
 
   typedef logic signed [WIDE_W-1:0] wide_t;
   typedef logic signed [CMP_W-1:0] cmp_t;
@@ -53,6 +52,40 @@ module jsd_eng_slice
       three[j] = base[2*j+1] == base[2*j];
     end
     return {neg, three};
+  endfunction
+
+  // The compares of S1 are written out as one carry-save tree of u and the
+  // product, shared by all five, and a carry chain per compare split in
+  // two halves with the upper one formed for both carries in. Written as
+  // operators, synthesis builds each as one ripple chain, and such chains
+  // time slower than its own estimate (up to 70 ps in one run).
+  typedef cmp_t [1:0] sum_t;  // sum and carry
+  localparam int unsigned CARRY_LOW = (CMP_W - 1) / 2;
+
+  function automatic sum_t full_add(cmp_t x, cmp_t y, cmp_t z);
+    sum_t out;
+    out[0] = x ^ y ^ z;
+    out[1] = ((x & y) | (x & z) | (y & z)) <<< 1;
+    return out;
+  endfunction
+
+  // Whether s + k + carry is at least 0. The sum must fit CMP_W bits.
+  function automatic logic not_negative(sum_t sum, logic carry);
+    logic low;
+    logic high0;
+    logic high1;
+    low   = carry;
+    high0 = 1'b0;
+    high1 = 1'b1;
+    for (int unsigned i = 0; i < CMP_W - 1; i++) begin
+      if (i < CARRY_LOW) begin
+        low = (sum[0][i] & sum[1][i]) | (sum[0][i] & low) | (sum[1][i] & low);
+      end else begin
+        high0 = (sum[0][i] & sum[1][i]) | (sum[0][i] & high0) | (sum[1][i] & high0);
+        high1 = (sum[0][i] & sum[1][i]) | (sum[0][i] & high1) | (sum[1][i] & high1);
+      end
+    end
+    return !(sum[0][CMP_W-1] ^ sum[1][CMP_W-1] ^ (low ? high1 : high0));
   endfunction
 
   // S3 MANTISSA COPIES
@@ -136,26 +169,22 @@ module jsd_eng_slice
 
   // u is compared with the decision bounds c (2p-1) and c (2p+1) around the
   // estimate, which settles the slice among p-1, p and p+1, and with
-  // 2c (p-1), 2cp and 2c (p+1) for the direction at the slice. Each compare
-  // is one tree with the product c p. The levels and digits of the three
-  // candidates are formed beside the compares, which only choose among them.
+  // 2c (p-1), 2cp and 2c (p+1) for the direction at the slice. The levels
+  // and digits of the three candidates are formed beside the compares,
+  // which only choose among them.
   logic        [      1:0][PAM_W-1:0] s1_est_r;
   logic signed [      1:0][  U_W-1:0] s1_u_r;  // u clamped to the range of the bounds
   logic        [  R_W-1:0]            s1_diag_r;
   logic        [QAM_W-1:0]            s1_code_r;
   logic                               s1_zero_r;
-  // A second copy of the estimate feeds the candidates, so that the
-  // product c p has the first to itself, and a third takes the upper half
-  // of the diagonal in that product.
+  // A second copy of the estimate feeds the candidates, so that the rows
+  // of the product have the first to themselves.
   (* keep *)
   logic        [      1:0][PAM_W-1:0] s1_pick_r;
-  (* keep *)
-  logic        [      1:0][PAM_W-1:0] s1_est_high_r;
 
   always_ff @(posedge i_clk) begin
-    s1_est_r      <= s4_est;
-    s1_est_high_r <= s4_est;
-    s1_pick_r     <= s4_est;
+    s1_est_r  <= s4_est;
+    s1_pick_r <= s4_est;
     for (int unsigned d = 0; d < 2; d++) begin
       if (s4_u_r[d] >= wide_t'(1 << METRIC_W)) begin
         s1_u_r[d] <= U_W'((1 << METRIC_W) - 1);
@@ -180,20 +209,42 @@ module jsd_eng_slice
     logic [      1:0] over;  // u above c (2p-1), above c (2p+1)
     logic [      2:0] at_least;  // u at least 2c (p-1), 2cp, 2c (p+1)
     cmp_t             diag;
-    cmp_t             u;
-    cmp_t             mid;
+    cmp_t [PAM_W+1:0] ops;
+    sum_t             a0;
+    sum_t             a1;
+    sum_t             b0;
+    sum_t             b1;
+    sum_t             c0;
+    sum_t             base;  // u - 2cp - 1
+    sum_t             high_bound;
     top  = PAM_W'((1 << s1_code_r) - 1);
-    diag = cmp_t'($signed(s1_diag_r));
+    // The diagonal is never negative (asserted at load), so its sign bit
+    // is left out of the rows.
+    diag = cmp_t'(s1_diag_r[R_W-2:0]);
     for (int unsigned d = 0; d < 2; d++) begin
-      u = cmp_t'($signed(s1_u_r[d]));
-      mid = ((cmp_t'($signed(s1_diag_r[R_W-1:DIAG_LOW_W])) * cmp_t'(s1_est_high_r[d])) <<<
-             DIAG_LOW_W) + (cmp_t'(s1_diag_r[DIAG_LOW_W-1:0]) * cmp_t'(s1_est_r[d]));
-      mid = mid <<< 1;
-      over[0] = u > mid - diag;
-      over[1] = u > mid + diag;
-      at_least[0] = u >= mid - (diag <<< 1);
-      at_least[1] = u >= mid;
-      at_least[2] = u >= mid + (diag <<< 1);
+      // u + (PAM_W - 1) and the inverted rows of 2cp, whose ones make it
+      // u - 2cp - 1.
+      ops[0] = cmp_t'($signed(s1_u_r[d]));
+      ops[1] = cmp_t'(PAM_W - 1);
+      for (int unsigned j = 0; j < PAM_W; j++) begin
+        ops[j+2] = ~((diag &{CMP_W{s1_est_r[d][j]}}) <<< (j + 1));
+      end
+      a0 = full_add(ops[0], ops[1], ops[2]);
+      a1 = full_add(ops[3], ops[4], ops[5]);
+      b0 = full_add(a0[0], a0[1], a1[0]);
+      b1 = full_add(a1[1], ops[6], ops[7]);
+      c0 = full_add(b0[0], b0[1], b1[0]);
+      base = full_add(c0[0], c0[1], b1[1]);
+
+      over[0] = not_negative(full_add(base[0], base[1], diag), 1'b0);
+      over[1] = not_negative(full_add(base[0], base[1], ~diag), 1'b1);
+      at_least[1] = not_negative(base, 1'b1);
+      at_least[0] = not_negative(full_add(base[0], base[1], diag <<< 1), 1'b1);
+      // u - 2cp - 2c as base + ~2c + 2, the second one in the free low bit
+      // of the carry.
+      high_bound = full_add(base[0], base[1], ~(diag <<< 1));
+      high_bound[1][0] = 1'b1;
+      at_least[2] = not_negative(high_bound, 1'b1);
 
       // Candidates
       est = s1_pick_r[d];
