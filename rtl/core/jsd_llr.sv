@@ -356,20 +356,37 @@ module jsd_llr
   // S1, so the next visit still sees them updated. The compare with the leaf
   // metric is made here, since the metrics of the context cannot change
   // between its S4 and S5.
-  logic                    s5_valid_r;
-  logic     [   CTX_W-1:0] s5_ctx_r;
-  logic                    s5_replace_r;
-  logic                    s5_have_ml_r;
-  logic     [METRIC_W-1:0] s5_lml_old_r;
-  logic     [METRIC_W-1:0] s5_metric_r;
-  logic     [METRIC_W-1:0] s5_clip_level_r;
-  bitmask_t                s5_leaf_diff_r;
+  logic                                 s5_valid_r;
+  logic     [   CTX_W-1:0]              s5_ctx_r;
+  logic                                 s5_replace_r;
+  logic                                 s5_have_ml_r;
+  logic     [METRIC_W-1:0]              s5_lml_old_r;
+  logic     [METRIC_W-1:0]              s5_metric_r;
+  logic     [METRIC_W-1:0]              s5_clip_level_r;
+  bitmask_t                             s5_leaf_diff_r;
+  // The context select and the write enable of every level have copies of
+  // their own, so that no select reaches all 96 values of a context. The
+  // copies must not be joined again.
+  (* keep *)logic     [  NT_MAX-1:0][NUM_CTX-1:0] s5_pick_r;
+  (* keep *)logic     [  NT_MAX-1:0][NUM_CTX-1:0] s5_write_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s5_valid_r <= 1'b0;
     end else begin
       s5_valid_r <= s4_valid_r && i_s4_leaf && !s4_hard_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s5_write_r <= '0;
+    end else begin
+      for (int unsigned k = 0; k < NT_MAX; k++) begin
+        for (int unsigned c = 0; c < NUM_CTX; c++) begin
+          s5_write_r[k][c] <= s4_valid_r && i_s4_leaf && !s4_hard_r && s4_ctx_r == CTX_W'(c);
+        end
+      end
     end
   end
 
@@ -381,27 +398,41 @@ module jsd_llr
     s5_metric_r     <= i_s4_metric;
     s5_clip_level_r <= s4_clip_level;
     s5_leaf_diff_r  <= s4_leaf_diff_r;
+    for (int unsigned k = 0; k < NT_MAX; k++) begin
+      for (int unsigned c = 0; c < NUM_CTX; c++) begin
+        s5_pick_r[k][c] <= s4_ctx_r == CTX_W'(c);
+      end
+    end
   end
 
   lbar_t s5_lbar;
   lbar_t s5_lbar_new;
 
+  // Every value is compared with the leaf metric and the clip level at
+  // once, and the metric and the old λ_ML are clipped apart, so that no
+  // compare waits for another.
   always_comb begin
-    s5_lbar = lbar_r[s5_ctx_r];
+    logic [METRIC_W-1:0] lml_clipped;
+    logic [METRIC_W-1:0] metric_clipped;
+    logic [METRIC_W-1:0] kept_clipped;
+    lml_clipped = s5_lml_old_r > s5_clip_level_r ? s5_clip_level_r : s5_lml_old_r;
+    metric_clipped = s5_metric_r > s5_clip_level_r ? s5_clip_level_r : s5_metric_r;
     for (int unsigned k = 0; k < NT_MAX; k++) begin
+      s5_lbar[k] = '0;
+      for (int unsigned c = 0; c < NUM_CTX; c++) begin
+        s5_lbar[k] = s5_lbar[k] | (lbar_r[c][k] & {LEVEL_BITS_MAX * METRIC_W{s5_pick_r[k][c]}});
+      end
       for (int unsigned n = 0; n < LEVEL_BITS_MAX; n++) begin
-        s5_lbar_new[k][n] = s5_lbar[k][n];
+        kept_clipped = s5_lbar[k][n] > s5_clip_level_r ? s5_clip_level_r : s5_lbar[k][n];
+        s5_lbar_new[k][n] = kept_clipped;
         if (s5_leaf_diff_r[k][n]) begin
           if (s5_replace_r) begin
             if (s5_have_ml_r) begin
-              s5_lbar_new[k][n] = s5_lml_old_r;
+              s5_lbar_new[k][n] = lml_clipped;
             end
           end else if (s5_lbar[k][n] > s5_metric_r) begin
-            s5_lbar_new[k][n] = s5_metric_r;
+            s5_lbar_new[k][n] = metric_clipped;
           end
-        end
-        if (s5_lbar_new[k][n] > s5_clip_level_r) begin
-          s5_lbar_new[k][n] = s5_clip_level_r;
         end
       end
     end
@@ -431,8 +462,12 @@ module jsd_llr
         key_r[s4_ctx_r] <= s4_leaf_key_r;
       end
     end
-    if (s5_valid_r) begin
-      lbar_r[s5_ctx_r] <= s5_lbar_new;
+    for (int unsigned k = 0; k < NT_MAX; k++) begin
+      for (int unsigned c = 0; c < NUM_CTX; c++) begin
+        if (s5_write_r[k][c]) begin
+          lbar_r[c][k] <= s5_lbar_new[k];
+        end
+      end
     end
     if (i_init_valid) begin
       lml_r[i_init_ctx]  <= METRIC_MAX;
