@@ -630,12 +630,13 @@ P6     ``a_up_rank_late`` of          mutant M35, the copy of the diagonal that 
 P7     model check of ``unit_eng``    the same as P6, default simulator only           ``unit_eng``
 =====  =============================  ===============================================  ============
 
-Every probe fired in both simulators, P7 in the default one. Verilator
-stops at the first failed assertion, which for M35 is ``a_up_rank_late``,
-so the testbench's own comparison with the model is probed in the default
-simulator alone, where it reported wrong LLR lanes and levels of vectors
-16 and 17. The default simulator took under a minute for all rows and
-Verilator about 2 minutes for P1 to P5, with its builds.
+On the tree with the split engine every probe fired in both simulators,
+P7 in the default one. Verilator stops at the first failed assertion,
+which for M35 is ``a_up_rank_late``, so the testbench's own comparison with
+the model is probed in the default simulator alone, where it reported
+wrong LLR lanes, levels and visit counts of vectors 16 and 17. The default
+simulator took 29 s for the seven rows and Verilator 5 min 48 s for six,
+with its builds, on a machine at a load of about 40.
 
 Assertions in generate loops
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
