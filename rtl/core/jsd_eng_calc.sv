@@ -139,9 +139,9 @@ module jsd_eng_calc
   logic [NT_MAX-1:0][1:0][DIGITS-1:0] s2_row_neg_r;
   logic [NT_MAX-1:0][1:0][DIGITS-1:0] s2_row_three_r;
   (* keep *) logic [1:0][DIGITS-1:0] s2_neg3_r;  // signs of the terms of magnitude 3
-  (* keep *) logic [1:0][DIGITS-1:0] s2_minus_neg_r;
-  (* keep *) logic [1:0][DIGITS-1:0] s2_minus_neg3_r;
-  (* keep *) logic [1:0][DIGITS-1:0] s2_minus_three_r;
+  (* keep *) logic [1:0][1:0][DIGITS-1:0] s2_minus_neg_r;  // [half][dimension]
+  (* keep *) logic [1:0][1:0][DIGITS-1:0] s2_minus_neg3_r;
+  (* keep *) logic [1:0][1:0][DIGITS-1:0] s2_minus_three_r;
   (* keep *) logic [1:0][1:0][1:0][DIGITS-1:0] s2_u_neg_r;  // [1] times Re R, [half][dimension]
   (* keep *) logic [1:0][1:0][1:0][DIGITS-1:0] s2_u_neg3_r;
   (* keep *) logic [1:0][1:0][1:0][DIGITS-1:0] s2_u_three_r;
@@ -160,9 +160,11 @@ module jsd_eng_calc
   always_ff @(posedge i_clk) begin
     for (int unsigned d = 0; d < 2; d++) begin
       {s2_neg_r[d], s2_three_r[d]} <= i_s1_digits[d];
-      {s2_minus_neg_r[d], s2_minus_three_r[d]} <= i_s1_digits[d];
       s2_neg3_r[d] <= i_s1_digits[d][2*DIGITS-1-:DIGITS];
-      s2_minus_neg3_r[d] <= i_s1_digits[d][2*DIGITS-1-:DIGITS];
+      for (int unsigned half = 0; half < 2; half++) begin
+        {s2_minus_neg_r[half][d], s2_minus_three_r[half][d]} <= i_s1_digits[d];
+        s2_minus_neg3_r[half][d] <= i_s1_digits[d][2*DIGITS-1-:DIGITS];
+      end
       for (int unsigned part = 0; part < 2; part++) begin
         for (int unsigned half = 0; half < 2; half++) begin
           s2_u_three_r[part][half][d] <= i_s1_digits[d][DIGITS-1:0];
@@ -277,9 +279,9 @@ module jsd_eng_calc
         $signed(
             s2_minus_diag_r
         ),
-        {2{s2_minus_neg_r[d]}},
-        {2{s2_minus_neg3_r[d]}},
-        {2{s2_minus_three_r[d]}}
+        {s2_minus_neg_r[1][d], s2_minus_neg_r[0][d]},
+        {s2_minus_neg3_r[1][d], s2_minus_neg3_r[0][d]},
+        {s2_minus_three_r[1][d], s2_minus_three_r[0][d]}
       );
       s2_plus[d] = plus;
       s2_minus[d] = minus;
