@@ -43,9 +43,31 @@ module jsd_eng_calc
   typedef logic signed [WIDE_W-1:0] wide_t;
   typedef logic [NT_MAX-1:0][1:0][PSUM_W-1:0] psums_t;
   typedef logic [1:0][DIGITS-1:0] digits_t;
-  typedef logic [1:0][DIGITS-1:0] halves_t;  // [1] for the upper bits of a factor
+  localparam int unsigned SECTIONS = 3;  // parts of a factor with their own sign copies
+  localparam int unsigned SECTION_W = R_W / SECTIONS;
 
-  localparam int unsigned LOW_W = R_W / 2;
+  typedef logic [SECTIONS-1:0][DIGITS-1:0] sections_t;  // [0] for the lowest bits of a factor
+
+  // Each digit of each section, spread over the bits of that section
+  function automatic logic [DIGITS-1:0][R_W-1:0] spread(sections_t x);
+    logic [DIGITS-1:0][R_W-1:0] bits;
+    for (int unsigned j = 0; j < DIGITS; j++) begin
+      for (int unsigned i = 0; i < R_W; i++) begin
+        bits[j][i] = x[i/SECTION_W][j];
+      end
+    end
+    return bits;
+  endfunction
+
+  // The copies of one dimension, by section
+  function automatic sections_t sections(logic [SECTIONS-1:0][1:0][DIGITS-1:0] copies,
+                                         int unsigned d);
+    sections_t out;
+    for (int unsigned section = 0; section < SECTIONS; section++) begin
+      out[section] = copies[section][d];
+    end
+    return out;
+  endfunction
 
   // v x for a level value x = sum of d_j 4^j with d_j in {-3, -1, 1, 3}.
   // Each digit adds +-v and, for magnitude 3, +-2v. A negative term is v
@@ -53,19 +75,24 @@ module jsd_eng_calc
   // done at the width of v, so a sign never reaches the extended bits, and
   // the ones fill one narrow operand. The products of a sum thus stay in
   // its one adder tree. The signs of the 2v terms come from a copy of their
-  // own, and each half of v takes its signs from its own copy.
-  function automatic wide_t times_level(logic signed [R_W-1:0] v, halves_t neg, halves_t neg3,
-                                        halves_t three);
-    logic signed [R_W-1:0] once;
-    logic signed [R_W-1:0] twice;
-    wide_t                 sum;
-    wide_t                 ones;
-    sum  = '0;
+  // own, and each section of v takes its signs from its own copy.
+  function automatic wide_t times_level(logic signed [R_W-1:0] v, sections_t neg, sections_t neg3,
+                                        sections_t three);
+    logic signed [   R_W-1:0]          once;
+    logic signed [   R_W-1:0]          twice;
+    logic        [DIGITS-1:0][R_W-1:0] neg_bits;
+    logic        [DIGITS-1:0][R_W-1:0] neg3_bits;
+    logic        [DIGITS-1:0][R_W-1:0] three_bits;
+    wide_t                             sum;
+    wide_t                             ones;
+    neg_bits = spread(neg);
+    neg3_bits = spread(neg3);
+    three_bits = spread(three);
+    sum = '0;
     ones = '0;
     for (int unsigned j = 0; j < DIGITS; j++) begin
-      once = v ^ {{(R_W - LOW_W) {neg[1][j]}}, {LOW_W{neg[0][j]}}};
-      twice = (v ^ {{(R_W - LOW_W) {neg3[1][j]}}, {LOW_W{neg3[0][j]}}})
-          & {{(R_W - LOW_W) {three[1][j]}}, {LOW_W{three[0][j]}}};
+      once = v ^ neg_bits[j];
+      twice = (v ^ neg3_bits[j]) & three_bits[j];
       sum = sum + (wide_t'(once) <<< (2 * j)) + (wide_t'(twice) <<< (2 * j + 1));
       ones  = ones | (wide_t'(neg[0][j]) << (2 * j))
             | (wide_t'(neg3[0][j] && three[0][j]) << (2 * j + 1));
@@ -139,12 +166,12 @@ module jsd_eng_calc
   logic [NT_MAX-1:0][1:0][DIGITS-1:0] s2_row_neg_r;
   logic [NT_MAX-1:0][1:0][DIGITS-1:0] s2_row_three_r;
   (* keep *) logic [1:0][DIGITS-1:0] s2_neg3_r;  // signs of the terms of magnitude 3
-  (* keep *) logic [1:0][1:0][DIGITS-1:0] s2_minus_neg_r;  // [half][dimension]
-  (* keep *) logic [1:0][1:0][DIGITS-1:0] s2_minus_neg3_r;
-  (* keep *) logic [1:0][1:0][DIGITS-1:0] s2_minus_three_r;
-  (* keep *) logic [1:0][1:0][1:0][DIGITS-1:0] s2_u_neg_r;  // [1] times Re R, [half][dimension]
-  (* keep *) logic [1:0][1:0][1:0][DIGITS-1:0] s2_u_neg3_r;
-  (* keep *) logic [1:0][1:0][1:0][DIGITS-1:0] s2_u_three_r;
+  (* keep *) logic [SECTIONS-1:0][1:0][DIGITS-1:0] s2_minus_neg_r;  // [section][dimension]
+  (* keep *) logic [SECTIONS-1:0][1:0][DIGITS-1:0] s2_minus_neg3_r;
+  (* keep *) logic [SECTIONS-1:0][1:0][DIGITS-1:0] s2_minus_three_r;
+  (* keep *) logic [1:0][SECTIONS-1:0][1:0][DIGITS-1:0] s2_u_neg_r;  // [1] times Re R, [section][dimension]
+  (* keep *) logic [1:0][SECTIONS-1:0][1:0][DIGITS-1:0] s2_u_neg3_r;
+  (* keep *) logic [1:0][SECTIONS-1:0][1:0][DIGITS-1:0] s2_u_three_r;
   logic [R_W-1:0] s2_diag_r;
   (* keep *) logic [R_W-1:0] s2_minus_diag_r;
   logic [METRIC_W-1:0] s2_child_shift_r;
@@ -161,15 +188,15 @@ module jsd_eng_calc
     for (int unsigned d = 0; d < 2; d++) begin
       {s2_neg_r[d], s2_three_r[d]} <= i_s1_digits[d];
       s2_neg3_r[d] <= i_s1_digits[d][2*DIGITS-1-:DIGITS];
-      for (int unsigned half = 0; half < 2; half++) begin
-        {s2_minus_neg_r[half][d], s2_minus_three_r[half][d]} <= i_s1_digits[d];
-        s2_minus_neg3_r[half][d] <= i_s1_digits[d][2*DIGITS-1-:DIGITS];
+      for (int unsigned section = 0; section < SECTIONS; section++) begin
+        {s2_minus_neg_r[section][d], s2_minus_three_r[section][d]} <= i_s1_digits[d];
+        s2_minus_neg3_r[section][d] <= i_s1_digits[d][2*DIGITS-1-:DIGITS];
       end
       for (int unsigned part = 0; part < 2; part++) begin
-        for (int unsigned half = 0; half < 2; half++) begin
-          s2_u_three_r[part][half][d] <= i_s1_digits[d][DIGITS-1:0];
-          s2_u_neg_r[part][half][d]   <= i_s1_digits[d][2*DIGITS-1-:DIGITS];
-          s2_u_neg3_r[part][half][d]  <= i_s1_digits[d][2*DIGITS-1-:DIGITS];
+        for (int unsigned section = 0; section < SECTIONS; section++) begin
+          s2_u_three_r[part][section][d] <= i_s1_digits[d][DIGITS-1:0];
+          s2_u_neg_r[part][section][d]   <= i_s1_digits[d][2*DIGITS-1-:DIGITS];
+          s2_u_neg3_r[part][section][d]  <= i_s1_digits[d][2*DIGITS-1-:DIGITS];
         end
       end
       for (int unsigned l = 0; l < NT_MAX; l++) begin
@@ -219,19 +246,25 @@ module jsd_eng_calc
   logic   [       1:0][WIDE_W-1:0] s2_child_u;
 
   always_comb begin
-    digits_t                                      flip;  // negated level values
-    digits_t                                      flip3;
-    logic      [1:0][       1:0][1:0][DIGITS-1:0] u_flip;
-    logic      [1:0][       1:0][1:0][DIGITS-1:0] u_flip3;
-    wide_t                                        b;
-    wide_t                                        residual;
-    wide_t                                        plus;  // e + 8
-    wide_t                                        minus;  // 8 - e
-    jsd_rval_t                                    r_child;
-    logic      [1:0][PSUM_W-1:0]                  b_row;
-    logic      [1:0][PSUM_W-1:0]                  u_row;
+    digits_t flip;  // negated level values
+    digits_t flip3;
+    logic [1:0][SECTIONS-1:0][1:0][DIGITS-1:0] u_flip;
+    logic [1:0][SECTIONS-1:0][1:0][DIGITS-1:0] u_flip3;
+    logic [SECTIONS-1:0][1:0][DIGITS-1:0] u_sign;  // of the product with Im R
+    logic [SECTIONS-1:0][1:0][DIGITS-1:0] u_sign3;
+    wide_t [1:0] u_re;  // the products of the child u
+    wide_t [1:0] u_im;
+    wide_t b;
+    wide_t residual;
+    wide_t plus;  // e + 8
+    wide_t minus;  // 8 - e
+    jsd_rval_t r_child;
+    logic [1:0][PSUM_W-1:0] b_row;
+    logic [1:0][PSUM_W-1:0] u_row;
     flip    = ~s2_neg_r;
     flip3   = ~s2_neg3_r;
+    u_sign  = s2_u_neg_r[0];
+    u_sign3 = s2_u_neg3_r[0];
     u_flip  = ~s2_u_neg_r;
     u_flip3 = ~s2_u_neg3_r;
     b_row   = '0;
@@ -271,17 +304,22 @@ module jsd_eng_calc
     // The residual is formed three times so that |e| + 8 needs no second add.
     for (int unsigned d = 0; d < 2; d++) begin
       b = wide_t'($signed(b_row[d]));
-      residual = b +
-          times_level($signed(s2_diag_r), {2{flip[d]}}, {2{flip3[d]}}, {2{s2_three_r[d]}});
-      plus = b + times_level($signed(s2_diag_r), {2{flip[d]}}, {2{flip3[d]}}, {2{s2_three_r[d]}}) +
-          8;
+      residual = b + times_level($signed(s2_diag_r), {SECTIONS{flip[d]}}, {SECTIONS{flip3[d]}},
+                                 {SECTIONS{s2_three_r[d]}});
+      plus = b + times_level($signed(s2_diag_r), {SECTIONS{flip[d]}}, {SECTIONS{flip3[d]}},
+                             {SECTIONS{s2_three_r[d]}}) + 8;
       minus = 8 - b + times_level(
         $signed(
             s2_minus_diag_r
         ),
-        {s2_minus_neg_r[1][d], s2_minus_neg_r[0][d]},
-        {s2_minus_neg3_r[1][d], s2_minus_neg3_r[0][d]},
-        {s2_minus_three_r[1][d], s2_minus_three_r[0][d]}
+        sections(
+          s2_minus_neg_r, d
+        ),
+        sections(
+          s2_minus_neg3_r, d
+        ),
+        sections(
+          s2_minus_three_r, d)
       );
       s2_plus[d] = plus;
       s2_minus[d] = minus;
@@ -308,32 +346,18 @@ module jsd_eng_calc
     end
 
     // u of the child, as its own sum rather than from the child's partial sum
-    s2_child_u[1] = wide_t'($signed(
-        u_row[1]
-    )) + times_level(
-      r_child.re,
-      {u_flip[1][1][1], u_flip[1][0][1]},
-      {u_flip3[1][1][1], u_flip3[1][0][1]},
-      {s2_u_three_r[1][1][1], s2_u_three_r[1][0][1]}
-    ) + times_level(
-      r_child.im,
-      {s2_u_neg_r[0][1][0], s2_u_neg_r[0][0][0]},
-      {s2_u_neg3_r[0][1][0], s2_u_neg3_r[0][0][0]},
-      {s2_u_three_r[0][1][0], s2_u_three_r[0][0][0]}
-    ) + wide_t'(s2_child_shift_r) - wide_t'(i_s2_child_diag);
-    s2_child_u[0] = wide_t'($signed(
-        u_row[0]
-    )) + times_level(
-      r_child.re,
-      {u_flip[1][1][0], u_flip[1][0][0]},
-      {u_flip3[1][1][0], u_flip3[1][0][0]},
-      {s2_u_three_r[1][1][0], s2_u_three_r[1][0][0]}
-    ) + times_level(
-      r_child.im,
-      {u_flip[0][1][1], u_flip[0][0][1]},
-      {u_flip3[0][1][1], u_flip3[0][0][1]},
-      {s2_u_three_r[0][1][1], s2_u_three_r[0][0][1]}
-    ) + wide_t'(s2_child_shift_r) - wide_t'(i_s2_child_diag);
+    u_re[1] = times_level(r_child.re, sections(u_flip[1], 1), sections(u_flip3[1], 1),
+                          sections(s2_u_three_r[1], 1));
+    u_im[1] = times_level(r_child.im, sections(u_sign, 0), sections(u_sign3, 0),
+                          sections(s2_u_three_r[0], 0));
+    u_re[0] = times_level(r_child.re, sections(u_flip[1], 0), sections(u_flip3[1], 0),
+                          sections(s2_u_three_r[1], 0));
+    u_im[0] = times_level(r_child.im, sections(u_flip[0], 1), sections(u_flip3[0], 1),
+                          sections(s2_u_three_r[0], 1));
+    for (int unsigned d = 0; d < 2; d++) begin
+      s2_child_u[d] = wide_t'($signed(u_row[d])) + u_re[d] + u_im[d] + wide_t'(s2_child_shift_r) -
+          wide_t'(i_s2_child_diag);
+    end
   end
 
   // S3: COSTS
