@@ -69,8 +69,8 @@ PAIRING = {
 # check the flow itself: M25 is a real difference, and M07 with ready_r paired
 # leaves that pair unproved, because its reset value differs.
 READY_WIRES = ["u_stage.ready_r", "u_stage.o_hbeat_ready", "hbeat_ready"]
-KILL_WIRES = ["killed_r", "s1_killed", "u_out.cap_killed_r", "u_out.u_res.i_cap_killed",
-              "u_out.u_res.killed_r", "u_out.u_res.last_beat_r"]
+KILL_WIRES = ["killed_r", "s1_killed", "u_out.i_killed", "u_out.cap_killed_r",
+              "u_out.u_res.i_cap_killed", "u_out.u_res.killed_r", "u_out.u_res.last_beat_r"]
 BEAT_WIRES = ["beat_r", "beat", "lanes", "out_r", "o_res"]
 # Registers left unpaired that must equal their namesake while their guard,
 # a signal paired in both units, is high (always, for a guard of None). The
