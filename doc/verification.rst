@@ -767,9 +767,9 @@ applies each to a copy of the tree and runs its test there (see the notes
 of the table). A survivor is proved equivalent by ``make mutants_equiv``
 (see the mutant equivalence notes), or waived with its reason.
 
-On the tree merged with the split and retimed engine, ``make mutants
-JOBS=3`` ran all 31 rows in 3 minutes and passed: 24 were killed, and the
-7 that survived are the recorded ones (M07, M08, M12, M18 and M29 proved
+On the final tree, with the split and retimed engine, ``make mutants
+JOBS=3`` ran all 31 rows in 3 minutes and passed: 24 were killed, and the 7
+that survived are the recorded ones (M07, M08, M12, M18 and M29 proved
 equivalent, M10 and M21 waived). ``make mutants_equiv JOBS=2`` passed all
 12 of its rows in 13 minutes, M12 and M29 again after the last engine
 change.
