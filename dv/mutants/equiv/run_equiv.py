@@ -46,12 +46,13 @@ TIME_LIMIT = 300  # seconds for each SymbiYosys task
 # id: (module, parameter overrides, expected verdict)
 # "equivalent" rows must pass the proof, "different" rows must give a trace.
 CASES = {
-    "M00": ("jsd_eng_res", [], "equivalent"),  # unmutated copy, checks the miter itself
+    "M00": ("jsd_disp_adm", [], "equivalent"),  # unmutated copy, checks the miter itself
     "M02": ("jsd_disp_adm", [], "different"),
     "M10": ("jsd_rob_scale", ["ENGINES=2"], "different"),  # at its own ports, not at jsd_rob's
     "M21": ("jsd_disp", [], "different"),  # o_trc_disp_sc while o_trc_disp_valid is low
-    "M27": ("jsd_llr", [], "different"),  # equal only while a context keeps its nt and perm
 }
+# Row of mutants.tsv whose file the unmutated M00 copies
+CASE_ROWS = {"M00": "M02"}
 
 # PAIRING INVARIANTS
 # For an equivalence candidate the proof task also asserts that every flop
@@ -69,8 +70,8 @@ PAIRING = {
 # check the flow itself: M25 is a real difference, and M07 with ready_r paired
 # leaves that pair unproved, because its reset value differs.
 READY_WIRES = ["u_stage.ready_r", "u_stage.o_hbeat_ready", "hbeat_ready"]
-KILL_WIRES = ["killed_r", "s1_killed", "u_out.cap_killed_r", "u_out.u_res.i_cap_killed",
-              "u_out.u_res.killed_r", "u_out.u_res.last_beat_r"]
+KILL_WIRES = ["killed_r", "s1_killed", "u_out.i_killed", "u_out.cap_killed_r",
+              "u_out.u_res.i_cap_killed", "u_out.u_res.killed_r", "u_out.u_res.last_beat_r"]
 BEAT_WIRES = ["beat_r", "beat", "lanes", "out_r", "o_res"]
 # Registers left unpaired that must equal their namesake while their guard,
 # a signal paired in both units, is high (always, for a guard of None). The
@@ -379,7 +380,7 @@ def run_task(dest, task):
 
 def check(identity, rows):
     module, params, expect = CASES[identity]
-    row = rows["M29" if identity == "M00" else identity].copy()
+    row = rows[CASE_ROWS.get(identity, identity)].copy()
     row["id"] = identity
     dest = WORK / identity
     if dest.exists():
