@@ -284,7 +284,7 @@ in launch order, each with its own pointer.
   and the unused words of a record's last beat, are sent as 0. A y record
   is queued only once the H register is empty, so it never overtakes the H
   of its group. The job's end markers follow its last record, H first.
-* The y records wait in a 32-entry queue. The H of a group reaches the QR
+* The y records wait in a 64-entry queue. The H of a group reaches the QR
   only after the y records of the group before it have been taken in, so
   without the queue the input would stall for most of the QR latency.
 * ``jsd_sif_out`` queues up to 16 chunks and packs them into 8-byte beats

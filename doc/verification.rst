@@ -523,7 +523,7 @@ Result-bus contention
 ~~~~~~~~~~~~~~~~~~~~~
 
 The admission check of ``jsd_disp`` expects the last result beat of a
-vector in the reorder buffer within 4 x budget + 32 cycles of its grant.
+vector in the reorder buffer within 4 x budget + 41 cycles of its grant.
 ``top_result_bus_8x8`` loads the result bus with 96-byte LLR records (six
 result beats each) at budget 8, which is the smallest for Nt 8, and at
 budget 128. At budget 8 the admission check keeps at most 8 vectors in
