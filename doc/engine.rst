@@ -87,21 +87,26 @@ S4     s = T + d_I + d_Q, compared with every part of both radii (one tree
        context state by the outcome. ``jsd_pen``: quadrature ranks and
        zig-zag levels of the candidates, the level's new state, entry of
        the child. ``jsd_llr``: leaf decision.
-S5     λ̄ of every bit after a leaf, compared with Tc, with clipping. This
-       stage overlaps S1 of the next turn of the same context, which reads
-       no λ̄.
+S5     λ̄ of every bit after a leaf, compared with Tc and with the clip
+       level at once. This stage overlaps S1 of the next turn of the same
+       context, which reads no λ̄.
 =====  ===================================================================
 
 The stages come to about two adds as follows.
 
 * S1 reads nothing through a context mux of its own: the slot of the
   context is copied into prefetch registers in the cycle before its turn
-  (below). The exact slice takes five comparators, each one tree of u
-  (clamped to 25 bits), the product c p and a multiple of c, and then a
-  3-to-1 choice. The levels, signed digits and Gray codes of the three
-  candidates are formed beside the compares, and ``jsd_llr`` compares the
-  Gray code of every candidate with x_ML before the choice, so the choice
-  is the last select of each path that it starts.
+  (below). The exact slice takes five compares that share one carry-save
+  tree of u (clamped to 25 bits) and the six rows of 2cp. Each compare adds
+  its multiple of c as one more carry-save row and ends in a carry chain
+  for the sign, split in two halves, the upper one formed for both carries
+  in. Written as operators, synthesis built each compare as one ripple
+  chain of about 23 full adders, which its report timed up to 70 ps slower
+  than its own estimate. A 3-to-1 choice follows the compares. The levels,
+  signed digits and Gray codes of the three candidates are formed beside
+  the compares, and ``jsd_llr`` compares the Gray code of every candidate
+  with x_ML before the choice, so the choice is the last select of each
+  path that it starts.
 * S2: every tree is one carry-propagate add behind at most 16 operands
   (six levels of full adders), and the child partial sums stop before the
   add, as a sum and a carry for S3. The residual is formed three times in
@@ -117,6 +122,9 @@ The stages come to about two adds as follows.
   compares are combined by an AND of at most seven terms. Tc is a tree of
   three operands beside them. The estimate's shift and increment are
   narrow.
+* S5: every λ̄ of the context is compared with Tc and with the clip level
+  in parallel, and Tc and the old λ_ML are clipped apart, so the new value
+  is one select among clipped values and no compare waits for another.
 
 Fan-out
 ~~~~~~~
@@ -135,16 +143,20 @@ therefore keeps such selects out of long paths:
   use so that synthesis keeps the copies apart.
 * The radius masks are registered once per context, each zero but for the
   visited one, so λ̄ is taken by AND and OR.
+* S5 selects the λ̄ of its context, and writes them back, through a one-hot
+  copy of the context and of the write enable per level, so that no select
+  reaches all 96 values of a context.
 * The copies of the issue counter in S2 to S4 carry no reset. With one,
   synthesis proves them equal to the counter and reads every stage from it.
 * Registers that are equal by design and split a fan-out carry ``keep``, so
   that synthesis does not join them: the signs of the digits (one copy for
-  e and e + 8, one for 8 - e, one per product and half of the factor for
-  the child u, with the signs of the 2v terms apart), the diagonal of 8 - e,
-  the row gates of the level per component, the half select of the R word
-  per row and component, the gates of the child's element of R, the
-  mantissa per part of u and dimension, and the slice estimate for the
-  candidates and for the upper half of the diagonal in c p.
+  e and e + 8, one per six bits of the factor for 8 - e, one per product
+  and six bits of the factor for the child u, with the signs of the 2v
+  terms apart), the diagonal of 8 - e, the row gates of the level per
+  component, the half select of the R word per row and component, the
+  gates of the child's element of R, the mantissa per part of u and
+  dimension, the slice estimate for the candidates, and the context select
+  and write enable of S5 per level.
 * The read addresses of the R RAM and the stack come from their own copies
   of the issue counter and the level, because the macro pins would else
   load the registers that S1 reads (-178 ps in one run).
@@ -456,82 +468,100 @@ Synthesis
 ---------
 
 Each engine figure below was measured at the slow corner with the project
-SDC. The flat figures come from ``make synth-units UNIT=jsd_eng``. The
-figures per module come from the same synthesis script run by hand with the
-engine's modules kept apart, which the make target does not offer, and
-differ from the flat run by a few thousand cells.
+SDC, with the synthesis settings that read the ASAP7 technology, cell and
+macro LEFs and the platform's wire RC. The flat figures come from
+``make synth-units UNIT=jsd_eng``. The figures per module come from the
+same synthesis script run by hand with the engine's modules kept apart,
+which the make target does not offer, and differ from the flat run by a few
+thousand cells. "Before" is the RTL ahead of this round's timing changes
+(the split into modules gave the same netlist, 170,883 cells and -70.1 ps,
+under the earlier settings without LEF).
 
 =================  ==============  ==============  ==============  ==============
 module             cells before    registers       cells after     registers
                                    before                          after
 =================  ==============  ==============  ==============  ==============
-``jsd_eng``        27,601          7,916           27,952          8,062
-``jsd_eng_calc``   16,348          1,028           16,993          1,028
-``jsd_eng_slice``  2,795           252             3,345           325
-``jsd_pen``        18,023          3,379           17,423          3,405
-``jsd_llr``        85,194          13,417          84,722          13,417
-``jsd_eng_res``    18,283          3,025           18,190          3,025
+``jsd_eng``        27,973          8,062           5,700           1,482
+``jsd_eng_load``                                   19,548          6,061
+``jsd_eng_turn``                                   986             64
+``jsd_eng_calc``   17,044          1,028           18,324          1,498
+``jsd_eng_slice``  3,321           325             3,495           311
+``jsd_pen``        17,544          3,405           17,630          3,405
+``jsd_llr``        84,683          13,417          85,825          13,478
+``jsd_eng_out``                                    294             56
+``jsd_eng_res``    18,182          3,025           18,278          3,025
 RAM macros         21                              21
-total, kept        168,265         29,017          168,625         29,262
-total, flat        170,206         28,962          170,883         29,225
+total, kept        168,747         29,262          170,080         29,380
+total, flat        169,927         29,225          166,680         29,343
 =================  ==============  ==============  ==============  ==============
 
-================================  ===============  ===============
-figure                            before           after
-================================  ===============  ===============
-worst setup slack, flat           -183.8 ps        -70.1 ps
-worst setup slack, modules kept   -139.4 ps        -63.6 ps
-endpoints with negative slack,    182 of 30,625    321 of 30,888
-flat
-sum of negative slack, flat       -6.1 ns          -8.0 ns
-================================  ===============  ===============
+Before the split, ``jsd_eng`` held what is now in ``jsd_eng_load``,
+``jsd_eng_turn`` and ``jsd_eng_out``, and the digit copies of S2 now in
+``jsd_eng_calc``. The flat total is the limit that counts, and it stays below
+the 169,927 cells of the RTL before.
 
-The clock is not met yet, and the engine stays below its limit of 171,736
-cells. The "before" figures are those of the previous split, which a fresh
-run of ``make synth-units UNIT=jsd_eng`` gave again (-183.8 ps). The misses
-of that run are gone: the estimate product in S3, the residual trees and
-the child u in S2, and the slice choice into the digit registers all pass
-in the flat run, and so does the enumerator's selection of the pair above
-once its rank is formed in S3. The remaining misses of the flat run are:
+=======================================  ===============  ===============
+figure                                   before           after
+=======================================  ===============  ===============
+worst setup slack, flat                  -10.7 ps         +11.7 ps
+same, by the synthesis layout estimate   +0.1 ps          +11.4 ps
+worst setup slack, modules kept          -98.0 ps         -34.3 ps
+endpoints with negative slack, flat      63 of 30,888     0 of 31,006
+sum of negative slack, flat              -0.26 ns         0
+=======================================  ===============  ===============
 
-* the compares of the exact slice in S1 into the candidate radius gates of
-  ``jsd_llr`` (-70.1 ps, 348 endpoints),
-* the compare of S4 into the enumerator's level state (-41.9 ps),
-* and the result buffer's beat counter into its output register (-5.8 ps).
+The engine meets 360 MHz alone. Its worst path is the child u of S2 into
+the S3 register of ``jsd_eng_calc`` (+11.7 ps). The misses before, and the
+paths that missed in the runs between, were closed inside their stages:
 
-With modules kept apart the worst paths are the λ̄ update of S5 through
-its context select (-63.6 ps) and the slice compares into the row copies of
-the digit signs (-46.7 ps), and 1,194 endpoints miss, nearly all of them
-λ̄ flops. Synthesis builds each slice compare, a tree of u, c p and a
-multiple of c, with a ripple carry chain, because its own estimate of the
-layout calls the clock met (by 2 to 18 ps in every run), and its report
-times the long chains slower than that estimate. The eleven flat runs of
-the versions between the previous split and this one gave worst slacks from
--51.3 to -177.5 ps, and the last two, which differ only in a copy of the
-estimate for the upper half of the diagonal, -70.1 and -95.6 ps. The worst
-run, -177.5 ps, came from a single inverter that drove both the macro
-address pins and the S1 logic from the level register, which the address
-copies now prevent. Because of this spread, a path within about 100 ps of
-the clock can miss or pass from one run to the next, as the λ̄ update of S5
-(-18.2 ps in one run, passing in the last) and the S4 compare into the
-enumerator (passing before the last run) did.
+* The compares of the exact slice in S1, which ended in the candidate
+  radius gates of ``jsd_llr`` (-10.7 ps, and -70.1 ps without LEF), are one
+  shared carry-save tree with split carry chains (see Pipeline). The slice
+  paths now have +368.6 ps or more.
+* The λ̄ update of S5 (-29.2 to -42.5 ps in the runs between) takes its
+  context by per-level copies and compares with the metric and the clip in
+  parallel. It has +674.7 ps.
+* The residual 8 - e and the child u of S2 (-57.6 and -28.0 ps in the runs
+  between) take their digit signs from one copy per six bits of the factor.
+* The enumerator's mask of the positions below the visited rank in S2 is a
+  compare per position instead of a 64-bit decrement. Alone this path had
+  +1,256.7 ps before and has +1,197.7 ps after, so the change is aimed at
+  the full build, where it was the worst path.
+* The S4 compare into the enumerator's level state (-7.7 ps before, -41.9 ps
+  without LEF) and the result buffer's beat counter (-5.8 ps without LEF)
+  pass without a change of their own (+193.2 ps and +70.1 ps).
 
-The engines are slower in the full build than alone for the same reason.
-Three engines on one registered load bus, synthesized together, came out at
--471, -915 and -505 ps against -351 ps alone, and one engine beside a
-failing path of another block at -594 ps, all on paths inside the engine,
-and none of these runs relaxed its clock. These runs predate the current
-split. On the current split the full build (``make synth``) gave -97.2 to
--281.2 ps across the twelve engines, eight of them on the quadrature rank
-of the pair above in S3 of the enumerator (``s2_rank_i_r`` to
-``s3_step_r``), which was not among the worst paths alone.
+With modules kept apart one endpoint misses, the child u (-34.3 ps).
+Synthesis builds each sum written as an operator with a ripple carry chain
+where its own layout estimate calls the clock met, and its report times
+such chains slower than that estimate, so a path within about 50 ps of the
+clock can miss or pass from one run to the next. The runs of this round on
+nearly the same logic gave worst slacks from -57.6 to +11.7 ps.
+
+The full mm build (``make synth``, with ``SYNTH_THREADS=2``) on this RTL
+gives the twelve engines -32.1 to -147.3 ps (287 endpoints, -8.7 ns in all),
+against -131.0 to -309.8 ps on the RTL before. Every miss is inside the
+engines. The quadrature rank of the pair above in ``jsd_pen``, the worst
+path of the run before, now has +818.2 ps. The remaining misses of the full
+run are the child u of S2 (down to -147.3 ps in ``g_engine[2]``), the first
+two compare levels of the λ̄ maxima in S2 (-75.9 ps), the enumerator's
+left flags from the S4 compare (-47.9 ps), the residual e + 8 (-44.2 ps),
+the enumerator's selection of the pair above (-13.0 ps) and the clip level
+of ``jsd_llr`` in S4 (-3.1 ps). The full run gives each net a wire that
+grows with the area of the whole netlist, and the engines of the run before
+timed at +297.4 ps or more with wires left out (see the implementation
+notes, section "Synthesis and layout timing"). The engine of this round
+was not laid out. On the RTL before, layout kept every endpoint that missed
+in synthesis at +282.7 ps or more after the clock tree, and the engine at
++230.1 ps after global routing.
 
 Known weaknesses
 ----------------
 
 * The engine keeps λ̄ and the result in flops, so it is large. The R RAM
   takes eleven 32-word macros for 16 words, half of each macro unused.
-* The engine misses 360 MHz by 70.1 ps alone (see Synthesis).
-* S5 of ``jsd_llr`` reads λ̄ through a 4-to-1 context mux.
+* The engine meets 360 MHz alone by only 11.7 ps. With modules kept apart
+  it misses by 34.3 ps, and in the full build by 32.1 to 147.3 ps, mostly
+  on the child u of S2 (see Synthesis).
 * Four contexts of one engine that end close together with long results
   queue at the result buffer, as described under Contexts.
