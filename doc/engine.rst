@@ -536,7 +536,9 @@ Synthesis builds each sum written as an operator with a ripple carry chain
 where its own layout estimate calls the clock met, and its report times
 such chains slower than that estimate, so a path within about 50 ps of the
 clock can miss or pass from one run to the next. The runs of this round on
-nearly the same logic gave worst slacks from -57.6 to +11.7 ps.
+nearly the same logic gave worst slacks from -57.6 to +11.7 ps. A child u
+written as one carry-save tree with a carry-select final add was tried and
+timed worse (-66.1 ps, from the R RAM read), so it was not kept.
 
 The full mm build (``make synth``, with ``SYNTH_THREADS=2``) on this RTL
 gives the twelve engines -32.1 to -147.3 ps (287 endpoints, -8.7 ns in all),
