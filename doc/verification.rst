@@ -165,6 +165,52 @@ together, as the specification requires. The jobs in flight are abandoned
 without checks, the ring restarts at index 0, and the jobs rung after the
 reset use fresh output regions and are checked in full.
 
+Every reset ends with a read of ``ID`` whose setup phase is sampled at the
+first edge that sees the reset high. A scenario can shorten the first reset
+with ``first_reset EDGES``, which holds the reset input low at exactly that
+many rising edges from time zero (``reset 8`` at the start is low at 9).
+``top_first_reset_short`` and ``stream_first_reset_short`` use one edge and
+run only from a random or an all-ones start (see Start state).
+
+``reset_access`` lets the reset fall while a ring window access is up, which
+is where the reset input and the units' reset copies differ by a cycle. The
+access starts its setup phase 0 to 4 cycles before the cycle of the fall
+(cycle 0) and is kept up to cycle 1 by a requester that has a reset of its
+own, or dropped in cycle 0 or 1 by a requester reset with the block. From
+the interface specification (Reset behaviour) we check:
+
+* The access completes at the first edge that samples the reset low or not
+  at all. PREADY is low from the second edge in reset, as for every reset.
+* A read that completes returns the word it addressed.
+* After the reset, the word reads back as the written value exactly when
+  the write completed, and as its old value otherwise, since the ring is
+  not reset. The old value is written before the jobs of the scenario are
+  rung, so some trials run while the block reads descriptors.
+
+The specification does not say in words what a write that never completed
+does. We read its rule that no transfer is accepted in reset, and its rule
+that a read returns the value before any update made in the cycle with
+PREADY high, as saying that a write takes effect only when it completes.
+
+``top_reset_ring_access`` and ``stream_reset_ring_access`` run 28 trials
+each, 12 of them with the access up in cycles 0 and 1 and 10 with the access
+waiting for PREADY at the edge before the fall (cover points
+``reset_access_held`` and ``reset_access_waiting``). Both fail and are listed
+as known issues. In both builds every write that waits for PREADY when the
+reset falls takes effect although PREADY never rises, whether the requester
+keeps the access up or drops it (7 trials of 28). Writes set up in cycle -1
+or 0 leave the word unchanged, and accesses that complete before the fall
+behave as usual. No assertion fired in the simulator of ``make test``. In
+Verilator (``make coverage TESTS=top_reset_ring_access``, 2 engines)
+``a_apb_setup_stable`` of ``jsd_csr`` fails at the first edge in reset of
+the third trial, a write waiting for PREADY that the requester keeps up, and
+the run stops there.
+A change of ``jsd_csr`` that writes a ring word only while its access phase
+is on the bus made ``top_reset_ring_access`` pass with the same test file in
+both simulators (Verilator with 2 engines), run with that change in place of
+the two ``jsd_csr`` files of this tree. Both tests stay listed as known until
+it is merged.
+
 Start state
 ~~~~~~~~~~~
 
@@ -188,6 +234,16 @@ assertion of a unit would judge that state. The testbench tops turn
 assertions off at time zero and on again once the reset input has been low
 at two edges (``jsd_tb_seq.svh``), and the top's own checks are disabled
 while either the reset input or its copy is low.
+
+A first reset of one edge needs one more edge. The units take that reset at
+the second edge, where their copies already read high again, and a
+``disable iff`` on the copy reads its new value there. The first run of
+``random_top_first_reset_short`` failed on 114 assertions of ``jsd_hbuf``,
+``jsd_qrd``, ``jsd_fifo`` and ``jsd_skid`` at that edge and the next, all
+of them judging the start state, while every check at the ports passed. The
+tops now turn assertions on one edge later when the reset input is already
+high at the second edge, which leaves resets of two edges or more as they
+were.
 
 A failure from such a start is judged by these rules:
 
@@ -284,6 +340,8 @@ test                           checks
                                dispatch 520 of 640
 ``top_llr_accuracy``           LLR accuracy against the floating-point
                                exhaustive max-log reference (see below)
+``top_llr_accuracy_2db``       the same over 0 to 12 dB in 2 dB steps, one
+                               part of ``make top_llr_accuracy_full``
 ``top_result_bus_8x8``         8x8 4096-QAM LLR, budget 8 between jobs of
                                budget 128 that fill all 48 contexts, read
                                latency fixed at 8, so that searches with
@@ -300,6 +358,14 @@ test                           checks
                                and ``abort_mid``
 ``ones_top_<case>``            ``top_smoke_2x2_hard`` and ``top_reset_mid``
                                with every bit of the block started at one
+``random_top_first_reset_*``   a first reset of one cycle from a random start
+                               (``_short_s1`` and ``_short_s2``), then four
+                               jobs of 2x2, 4x4 and mixed orders checked
+                               against the model
+``ones_top_first_reset_*``     the same from all ones (``_short``)
+``top_reset_ring_access``      the reset falls during ring window reads and
+                               writes (see Abort and reset), then jobs
+                               checked against the model
 ``top_rate_r1_4x4_steady``     vector rate at 4x4 16-QAM LLR reuse 1 in steady
                                state, dispatch 400 to 1100 of 1200, at least
                                95% of one matrix per 8 cycles, with the rate of
@@ -372,27 +438,86 @@ of 276 cycles, so the test passes.
 LLR accuracy
 ~~~~~~~~~~~~
 
-``top_llr_accuracy`` measures the LLR accuracy target through the block.
-``dv/gen/llr_sweep.py`` writes one unbounded LLR job for each workload
-(4x4 16-QAM and 3x3 64-QAM) and SNR (0, 3, 6, 9 and 12 dB), with clip 127
-and one LSB equal to 0.5 natural LLR units. It computes the reference of
-every bit by a floating-point exhaustive max-log search over the job's own H
-and y. The testbench runs the jobs with its usual checks against the model
-and logs the write beats, and the script then compares every written LLR
-with its reference.
+``dv/gen/llr_sweep.py`` measures the LLR accuracy target through the block.
+It writes one unbounded LLR job for each workload (4x4 16-QAM and 3x3
+64-QAM) and SNR, with clip 127 and one LSB equal to 0.5 natural LLR units.
+Each job has a number of channels of four subcarriers each. The script
+computes the reference of every bit by a floating-point exhaustive max-log
+search over the job's own H and y. The testbench runs the jobs with its
+usual checks against the model and logs the write beats, and the script then
+compares every written LLR with its reference.
 
 * A bit is compared unless both its output and its reference are at or
   beyond the clip, and it is a hit when it lies within 1 LSB of the
   reference clipped to the same range.
-* The run fails when either workload is below 99%, when any output byte was
-  not written, or when a log line does not parse.
-* Every miss is counted, and the first 40 are listed with workload, SNR,
-  subcarrier and byte.
+* The figures are printed per workload and SNR, with the largest error in
+  LSB, and every miss is listed with workload, SNR, seed, subcarrier, byte,
+  output and reference.
+* A run fails when either workload is below 99% over all its SNRs, when any
+  output byte was not written or differs from the model, or when a log line
+  does not parse.
 
-The list runs one channel of four subcarriers per job, which is 40 vectors
-and 680 bits. ``top_llr_accuracy_large`` runs four channels of four
-subcarriers (160 vectors, 2720 bits) and is not listed. It runs with
-``make top_llr_accuracy_large``.
+===================================  ================  ===========  ========
+run                                  SNRs (dB)         vectors per  in CI
+                                                       workload
+===================================  ================  ===========  ========
+``top_llr_accuracy``                 0, 3, 6, 9, 12    20           yes
+``top_llr_accuracy_2db``             0 to 12, step 2   28           yes
+``make top_llr_accuracy_large``      0, 3, 6, 9, 12    80           no
+``make top_llr_accuracy_full``       0 to 12, step 2   1120         no
+===================================  ================  ===========  ========
+
+The full run is eight parts of the rule ``top_llr_accuracy_part``, each
+with five channels per job (140 vectors per workload) and its own seed (301
+to 308). It runs them side by side, ``JOBS`` at a time, and ``llr_sweep.py
+merge`` then adds up their figures and refuses a repeated seed. A part fails
+the run when its simulation or its check fails. ``LLR_FULL_PARTS``,
+``LLR_FULL_CHANNELS`` and ``LLR_FULL_SEED`` change its size and seeds.
+``top_llr_accuracy_2db`` is the same check at one channel per job, with seed
+51.
+
+Before sizing the full run we timed one part of 280 vectors in the
+simulator: 5 min 11 s on the shared machine at a load average of about 22,
+about 80 s of it in the model and the reference (0.3 s per vector) and the
+rest in the simulator (about 0.8 s per vector, 224,764 cycles). The full
+run then took 37 min 23 s with ``JOBS=2`` at a load average of 26 to 38
+(475 to 629 s per part, 1,942,982 cycles in all), which does not fit the
+ten minutes that CI aims at. CI keeps ``top_llr_accuracy`` and
+``top_llr_accuracy_2db``.
+
+Results of ``make top_llr_accuracy_full JOBS=2`` (2240 vectors). The
+largest error was printed by a later ``llr_sweep.py check`` and ``merge`` of
+the same parts, after the script gained that figure.
+
+==========  ====  ========  ================  ============  ===========
+workload    SNR   vectors   unclipped LLRs    within 1 LSB  largest
+            (dB)                                            error (LSB)
+==========  ====  ========  ================  ============  ===========
+4x4 16-QAM  0     160       2560              100.00%       0.50
+4x4 16-QAM  2     160       2560              100.00%       0.50
+4x4 16-QAM  4     160       2560              100.00%       0.50
+4x4 16-QAM  6     160       2560              100.00%       0.50
+4x4 16-QAM  8     160       2560              100.00%       0.51
+4x4 16-QAM  10    160       2560              100.00%       0.51
+4x4 16-QAM  12    160       2560              100.00%       0.52
+4x4 16-QAM  all   1120      17920             100.00%       0.52
+3x3 64-QAM  0     160       2880              100.00%       0.50
+3x3 64-QAM  2     160       2880              100.00%       0.50
+3x3 64-QAM  4     160       2880              100.00%       0.50
+3x3 64-QAM  6     160       2880              100.00%       0.50
+3x3 64-QAM  8     160       2880              100.00%       0.50
+3x3 64-QAM  10    160       2880              100.00%       0.50
+3x3 64-QAM  12    160       2880              100.00%       0.50
+3x3 64-QAM  all   1120      20160             100.00%       0.50
+==========  ====  ========  ================  ============  ===========
+
+There were no misses. Every bit was compared: no bit had both its output
+and its reference at the clip, although some outputs reached it. The
+largest errors are about half an LSB, the rounding of the output.
+
+``top_llr_accuracy_2db`` put all 448 bits of 4x4 16-QAM and all 504 of
+3x3 64-QAM within 1 LSB, with no misses, at every SNR (``make test
+TESTS=top_llr_accuracy_2db``).
 
 Result-bus contention
 ~~~~~~~~~~~~~~~~~~~~~
@@ -469,22 +594,29 @@ Coverage
 --------
 
 ``make coverage`` runs the unit and top-level tests of ``dv/tests/mm.list``
-in Verilator with line, branch and covergroup coverage, merges the data of
-the tests that passed and prints the figures per unit. The simulator of
-``make test`` counts no line or branch coverage, so this is the only place
-where they are measured. Tests of the model alone and of the testbench
-components alone are skipped, since they simulate no RTL.
+and ``dv/tests/stream.list`` in Verilator with line, branch and covergroup
+coverage, merges the data of the tests that passed into one report and
+prints the figures per unit. The simulator of ``make test`` counts no line
+or branch coverage, so this is the only place where they are measured.
+Tests of the model alone and of the testbench components alone are skipped,
+since they simulate no RTL. A test of the stream list with the rule and
+seed of an mm test (the common modules and the QR and engine bring-up) runs
+once. ``COV_BUILDS=mm`` or ``COV_BUILDS=stream`` runs one list alone.
 
 A Verilator build of the 12-engine top level took about 55 minutes, so the
-top-level tests run here on a build with 2 engines (``COV_ENGINES``), beside
-the 12-engine build that ``make test`` runs in the simulator. In this build
-the ``inflight`` cover figure asks for the 8 contexts of the 2 engines in
-place of 48. ``top_one_engine`` is skipped, because it needs a second
-top-level build and its scenario runs in the 2-engine build anyway. Each
-testbench and parameter set is built once per run and shared by its tests,
-and the top-level testbench takes its test file as a plusarg there. Every
-variable starts at zero, except in the ``random_`` and ``ones_`` tests (see
-Start state).
+top-level tests run here on builds with 2 engines (``COV_ENGINES`` for the
+mm top, ``COV_STREAM_ENGINES`` for the stream top), beside the 12-engine
+builds that ``make test`` runs in the simulator. In the mm build the
+``inflight`` cover figure asks for the 8 contexts of the 2 engines in place
+of 48. The stream testbench top does not cap the figure yet, so
+``stream_abort_full`` and ``stream_reset_full`` fail here on it and are
+listed in ``dv/cov/known.txt``. ``top_one_engine`` is skipped, because it
+needs a third top-level build and its scenario runs in the 2-engine build
+anyway. Each testbench and parameter set is built once per run and shared
+by its tests, and both top-level testbenches take their test file as a
+plusarg there. The first test of each top-level build is started first, so
+that the two builds run side by side from the start. Every variable starts
+at zero, except in the ``random_`` and ``ones_`` tests (see Start state).
 
 How the figures are counted:
 
@@ -492,10 +624,14 @@ How the figures are counted:
   instruments, and branches are the arms of ``if``, ``case`` and ``?:``.
 * Each line and branch is summed over every instance and every build, so it
   counts as hit when any test hit it in any configuration.
-* The measured RTL is the file list ``rtl/jsd_mm.f``. The macro models are
-  not part of it.
-* The target is 90% of the lines and 90% of the branches. A figure below it
-  is printed and does not fail the run.
+* The measured RTL is the union of the file lists ``rtl/jsd_mm.f`` and
+  ``rtl/jsd_stream.f``. Lines that only one build compiles (the
+  ``JSD_STREAM`` parts of ``jsd_top``, ``jsd_csr`` and ``jsd_csr_ring``)
+  count in their unit like the others. The macro models are not part of
+  it.
+* The target is 90% of the lines and 90% of the branches, for the total
+  and for each unit. A figure below it is printed, with the units below it,
+  and does not fail the run.
 * The run fails when a test fails that is neither a known issue of the list
   nor listed in ``dv/cov/known.txt``, when a passed test left no data, when a module with procedural code was
   never elaborated, or when the merged data or a source line cannot be read.
@@ -592,6 +728,72 @@ load average of 50 to 73 and with the compiler cache filled by earlier
 runs, took 15 minutes (top-level build 847 s) and gave the same figures,
 now including ``top_cover_corners``. It has not been timed on an idle
 machine or on 2 cores.
+
+Both builds
+^^^^^^^^^^^
+
+``make coverage JOBS=3 COV_TOP_BUILD_JOBS=1 COV_BUILD_JOBS=1`` on the tree
+with the stream list ran 250 tests: 244 passed, and the six that failed,
+all known, were the four rate tests of the mm list and ``stream_abort_full`` and
+``stream_reset_full`` (see above). ``stream_util_4x4_16`` passed there, as
+2 engines are busy in every cycle at that input rate, but stays a known
+issue of its list. All 114 covergroup bins were hit. The stream testbench
+has no covergroups.
+
+==============  ============  ======  ============  ======  ========
+unit            lines         %       branches      %       excluded
+                                                            points
+==============  ============  ======  ============  ======  ========
+common          64 / 64       100.0   54 / 54       100.0   23
+``jsd_csr``     163 / 163     100.0   108 / 110     98.2    1
+``jsd_disp``    135 / 135     100.0   97 / 100      97.0    0
+``jsd_dma``     237 / 237     100.0   232 / 232     100.0   1
+``jsd_eng``     536 / 536     100.0   144 / 144     100.0   0
+``jsd_hbuf``    82 / 82       100.0   72 / 72       100.0   0
+``jsd_llr``     146 / 146     100.0   56 / 56       100.0   0
+``jsd_pen``     126 / 130     96.9    59 / 60       98.3    0
+``jsd_qhy``     170 / 172     98.8    79 / 80       98.8    0
+``jsd_qrd``     396 / 403     98.3    170 / 174     97.7    1
+``jsd_rob``     252 / 252     100.0   142 / 142     100.0   0
+``jsd_sif``     129 / 129     100.0   120 / 122     98.4    0
+``jsd_top``     18 / 18       100.0   4 / 4         100.0   0
+total           2454 / 2467   99.5    1337 / 1350   99.0    26
+==============  ============  ======  ============  ======  ========
+
+``jsd_sif`` counts ``jsd_sif``, ``jsd_sif_alloc``, ``jsd_sif_in`` and
+``jsd_sif_out``, and is above the target with no exclusion. Every other unit
+measured the same as the mm data of the same run alone (``make coverage
+COV_BUILDS=mm REPORT_ONLY=1``), which gave 2325 of 2338 lines and 1217 of
+1228 branches, the figures of the merged tree above. The stream build's own
+code in the shared units (the ``JSD_STREAM`` parts of ``jsd_top``,
+``jsd_csr`` and ``jsd_csr_ring``) is port wiring and constants, which carry
+no point.
+
+The two branches of ``jsd_sif`` not hit are both in the state decision of
+``jsd_sif_in``:
+
+* The hold in ``S_START`` of a killed job while the skip count is at
+  ``SKIP_MAX`` (127). The count rises by one for every killed or malformed
+  job whose input has not ended, so it takes 127 such jobs with no input
+  arriving, which no test does. It can be reached, because a killed job may
+  retire before its input is discarded and the ring can then take more.
+* ``S_HEND`` waiting for the H register. The register is always free there
+  after a job's last y record, so the wait needs a kill inside an H record,
+  or a bad job right behind the end marker of the job before, while the
+  channel store holds its ready low. The unit tests hold it low at random,
+  and neither case has come up.
+
+The run took 32 minutes with three tests at a time and one compile job per
+build, on the 8-core machine under other work, and reused the stream
+builds of an earlier run of the stream list. That run (``make coverage
+COV_BUILDS=stream JOBS=3`` with the 54 stream tests that the mm list does
+not hold) built the stream top with 2 engines in 437 s with 3 compile jobs
+and an empty compiler cache, the six ``jsd_sif_tb`` configurations in 44 to
+50 s each, and ran the 48 stream top-level tests in 110 s together. The mm
+top took 395 s with one compile job. In ``.ci/run`` the two top-level
+builds start together, each with ``COV_TOP_BUILD_JOBS`` compile jobs, and
+30 tests of the stream list run once under the mm list. The stream part
+has not been timed inside ``.ci/run``.
 
 Status
 ------
@@ -874,6 +1076,10 @@ test                           checks
                                seeds 3 and 5) and ``reset_mid``
 ``ones_stream_<case>``         ``stream_smoke_2x2_hard`` with every bit of
                                the block started at one
+``*_stream_first_reset_*``     ``first_reset_short`` from a random start
+                               (seeds 1 and 2) and from all ones
+``stream_reset_ring_access``   the reset falls during ring window accesses,
+                               as ``top_reset_ring_access``
 =============================  ===============================================
 
 Status
@@ -885,17 +1091,26 @@ the default simulator:
 * With the shared sequencer and the source and sink seeded from each test's
   own seed, ``make test VARIANT=stream JOBS=2`` passed 81 tests and
   ``stream_util_4x4_16`` failed as known. Its figure fell from 70.8% to
-  62.0% with the sink's new traffic, and the input was stalled in 12.3% of
-  the window's cycles, where the run with seed 1 had none. We have not
-  looked into the stalls.
+  62.0%, and the input was stalled in 12.3% of the window's cycles.
+* The stalls came from the block. In 252 of the 258 stalled cycles of the
+  window the ingress held a y record that its 32-entry y queue had no room
+  for, and none waited for a slot grant or the H register. The queue was
+  full because the y path waits for the Q^H of each group, and a 4x4
+  matrix takes 319 cycles from its last H beat into the channel store to
+  its Q^H there, 313 of them in the QR. At 4x4 and reuse 4 the input
+  brings 4 y records per 16 beats, so about 80 records arrive in that time,
+  and the y path itself holds about 40 of them (the 32-entry buffer of
+  ``jsd_qhy`` and its 8-entry queue ahead of the multipliers). The H of the
+  next groups queues behind those records at the port, so a full queue also
+  delays the next QR and the stall repeats. In runs of the same test made
+  by hand, the input was still stalled 3.6% of the window with a 40-entry
+  queue and not at all with 48 or more, with at most 44 records queued. The
+  queue now has 64 entries. ``make test VARIANT=stream
+  TESTS=stream_util_4x4_16`` then gave 70.8% with 1.00 input beat per cycle
+  and no stall over the window, and every other test of the stream list
+  passed (``make test VARIANT=stream JOBS=3``, 86 passed and the known
+  ``stream_util_4x4_16`` failed).
 
-* ``tb_axis`` passes in both simulators, and every planted fault is
-  reported.
-* Every stream test in the list passes except the two marked ``known``
-  below. ``stream_random_mix_s41`` and ``stream_random_mix_s44`` first
-  missed the latency bound by 1 to 3 cycles, and so did seeds 42 and 45 of
-  the same scenario run by hand. After changes to the data mover's output
-  path all four pass.
 * ``stream_util_4x4_16`` measured an engine utilization of 70.8% against
   the 90% target (``make test VARIANT=stream TESTS=stream_util_4x4_16``).
   The block took one input beat in every cycle of the window with no
@@ -939,8 +1154,8 @@ the default simulator:
 
 What has not been run or checked:
 
-* No stream test in Verilator. ``tb_axis`` and the testbench top compile
-  in it, the top against a stand-in of the block's ports.
+* The stream tests run in Verilator only in ``make coverage``, on the
+  2-engine build. ``SIM=verilator`` has not been run on the stream list.
 * The retirement instant of a stream job against its ``tlast`` beat is not
   observed. The status check only comes after the consumer index has moved,
   when the packet must be complete.
