@@ -136,10 +136,10 @@ slow corner, 2,778 ps):
      - Macros
      - Worst slack (ps)
    * - ``jsd_csr``
-     - 9,612
+     - 9,703
      - 1,754
      - 1
-     - +104.8
+     - +113.2
    * - ``jsd_dma``
      - 32,138
      - 7,505
@@ -161,15 +161,15 @@ slow corner, 2,778 ps):
      - 8
      - +109.8
    * - ``jsd_disp``
-     - 29,913
+     - 30,024
      - 8,705
      - 0
-     - +81.6
+     - +82.0
    * - ``jsd_eng`` (one of 12)
-     - 169,927
-     - 29,225
+     - 166,680
+     - 29,343
      - 21
-     - -10.7
+     - +11.7
    * - ``jsd_rob``
      - 74,780
      - 14,350
@@ -181,7 +181,12 @@ slow corner, 2,778 ps):
      - 6
      - +223.7
 
-Every unit but the engine meets the clock alone.
+Every unit meets the clock alone. The engine's worst path is the child u sum
+into ``u_calc.o_s3_child_u[29]`` from ``u_calc.s2_word_gate_r[4]`` (+11.7 ps,
+47 cells deep). The unit runs were made on the RTL of this round's merge, with
+the engine's changes in. The QR's RTL was still changing on its own branch,
+and its row is that of the RTL on the main line, which had not changed since
+the LEF was read. The stream interface's RTL is that of its deeper y queue.
 
 ``jsd_hbuf`` now registers the QR result before it writes the slot macros,
 which adds one cycle to the write and 3,835 registers. Before, the result's
@@ -191,11 +196,6 @@ report timed unbuffered at -41.6 ps (+462.8 ps in the run without LEF, whose
 netlist drove that net from a stronger AND2 cell). Layout buffered that net,
 and each of the 326 endpoints that missed in synthesis kept +821.7 ps or more
 after the clock tree (section "Synthesis and layout timing").
-
-The engine misses at 63 endpoints, 37 candidate gates of ``jsd_llr`` from
-``u_slice.s1_diag_r`` (down to -10.7 ps) and 26 bits of the enumerator's level
-state from ``u_calc.o_s4_cost`` (down to -7.7 ps). In layout every one of them
-keeps +282.7 ps or more after the clock tree.
 
 The whole mm build (``make synth``, with ``SYNTH_THREADS=4``) has 2,783,066
 cells, 517,092 registers and 446 macros, with a worst slack of -309.8 ps in
