@@ -527,11 +527,12 @@ by 242.8 ps when routed, and the QR met by 78.5 ps in synthesis and missed by
 settings above. Each was synthesized with ``make synth-units`` and its netlist
 laid out by the stock flow with the committed config, as ``make pnr`` runs it,
 on 2 cores: ``jsd_csr`` to the end and the other three to global routing.
-``jsd_hbuf`` was measured before it registered the QR result. The layout
-figures are the flow's own worst slack in each stage report (WC corner).
-Single endpoints were timed by hand with the flow's timer on each stage's
-database, with the flow's settings. Up to placement the layout takes the clock
-as ideal, and from placement on it times wires by its placement estimate.
+``jsd_eng`` and ``jsd_hbuf`` were measured on their RTL before this round's
+engine rework and the channel store's result register. The layout figures are
+the flow's own worst slack in each stage report (WC corner). Single endpoints
+were timed by hand with the flow's timer on each stage's database, with the
+flow's settings. Up to placement the layout takes the clock as ideal, and from
+placement on it times wires by its placement estimate.
 
 Both timers read the same Liberty views and agree when wires are left out.
 On the engine's netlist before the LEF change, the synthesis report with
@@ -723,19 +724,20 @@ What we read from these runs:
 - The estimate keeps almost no slack in most units, because the synthesis
   spends what is left on area, so it does not rank paths either.
 
-The engines' worst slacks are -131.0 to -309.8 ps in the full run and -10.7 ps
-alone, although the logic is the same. The netlists built in the full run are
-not slower: without wires its twelve engines time at +297.4 to +398.4 ps, and
-the engine alone at +347.8 ps. The loss is the report's wire, which follows
-the area of the whole netlist (476,616 um² in the full run, 25,120 um² for one
-engine). We read the engine's netlist of the run without LEF back as written
-and timed it without a new synthesis. The slice compares into the candidate
-gates gave -71.8 ps alone, -157.1 ps as one of four copies in one netlist and
--176.3 ps as one of sixteen (402,214 um², close to the full run). The full
-run's estimate uses the same figures as the unit's, the reach of inputs across
-the die (0.9) included, and only its clock tree is deeper (321 ps against 240
-ps). Its latest paths lie in the engines' result buffers, with 0.8 to 5.0 ps
-to spare. The reach is therefore not the cause.
+On the RTL before the engine rework, the engines' worst slacks were -131.0 to
+-309.8 ps in the first full run and -10.7 ps alone, although the logic is the
+same. The netlists built in the full run are not slower: without wires its
+twelve engines time at +297.4 to +398.4 ps, and the engine alone at +347.8 ps.
+The loss is the report's wire, which follows the area of the whole netlist
+(476,616 um² in the full run, 25,120 um² for one engine). We read the engine's
+netlist of the run without LEF back as written and timed it without a new
+synthesis. The slice compares into the candidate gates gave -71.8 ps alone,
+-157.1 ps as one of four copies in one netlist and -176.3 ps as one of sixteen
+(402,214 um², close to the full run). The full run's estimate uses the same
+figures as the unit's, the reach of inputs across the die (0.9) included, and
+only its clock tree is deeper (321 ps against 240 ps). Its latest paths lie in
+the engines' result buffers, with 0.8 to 5.0 ps to spare. The reach is
+therefore not the cause.
 
 We keep the LEF and the RC figures, which set the estimate from the PDK, and
 change no figure of the estimate. Each unit is laid out alone, so the unit
