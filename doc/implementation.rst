@@ -197,12 +197,12 @@ netlist drove that net from a stronger AND2 cell). Layout buffered that net,
 and each of the 326 endpoints that missed in synthesis kept +821.7 ps or more
 after the clock tree (section "Synthesis and layout timing").
 
-The whole mm build (``make synth``, with ``SYNTH_THREADS=4``) has 2,783,066
-cells, 517,092 registers and 446 macros, with a worst slack of -309.8 ps in
-``g_engine[10]`` from ``u_pen.s2_rank_i_r[0]`` to ``u_pen.s3_step_r[23]``
-(51 cells deep). The run did not relax its clock. It took 19 minutes and
-9.1 GB. It was made on the RTL before this round's engine changes. Per
-instance:
+The whole mm build (``make synth``, with ``SYNTH_THREADS=4``, on the RTL of
+this round's merge) has 2,751,845 cells, 522,345 registers and 446 macros,
+with a worst slack of -191.5 ps in ``g_engine[1]`` from ``s4_ctx_r[1]`` to
+``u_llr.xml_r[8]``. The run did not relax its clock. It took 8 minutes and
+9.1 GB (19 minutes for the first run under the LEF settings, on a busier
+machine). Per instance:
 
 .. list-table::
    :header-rows: 1
@@ -213,68 +213,115 @@ instance:
      - Macros
      - Worst slack (ps)
    * - ``u_csr``
-     - 10,090
+     - 10,199
      - 1,755
      - 1
-     - +507.6
+     - +608.1
    * - ``u_dma``
-     - 32,540
+     - 32,848
      - 7,512
      - 10
-     - +134.8
+     - +120.0
    * - ``u_hbuf``
-     - 15,084
-     - 2,244
+     - 26,845
+     - 6,079
      - 18
-     - +327.0
+     - +288.9
    * - ``u_qrd``
-     - 489,939
+     - 489,742
      - 112,863
      - 145
-     - +52.0
+     - -77.8
    * - ``u_qhy``
-     - 80,084
+     - 78,598
      - 19,424
      - 8
-     - +212.7
+     - +175.5
    * - ``u_disp``
-     - 29,364
-     - 8,453
+     - 29,558
+     - 8,455
      - 0
-     - +652.2
+     - +430.6
    * - ``g_engine[*].u_eng`` (12)
-     - 2,049,469
-     - 350,508
+     - 2,008,595
+     - 351,924
      - 252
-     - -131.0 to -309.8
+     - -41.7 to -191.5
    * - ``u_rob``
-     - 74,750
+     - 74,161
      - 14,281
      - 12
-     - +165.4
+     - +149.4
    * - top level
-     - 1,746
+     - 1,299
      - 52
      - 0
-     - +144.2
+     - +180.8
 
-Every instance but the engines meets the clock in the full run. The twelve
-engines miss by 131.0 to 309.8 ps, on four kinds of path:
+Every instance but the engines and ``u_qrd`` meets the clock in the full run.
+Each engine misses by 41.7 to 191.5 ps, against +11.7 ps alone, on these
+paths (endpoints that miss, worst slack):
 
-- the quadrature rank of the pair above, formed in S3 of ``jsd_pen`` from
-  the registered in-phase rank (``u_pen.s2_rank_i_r`` to
-  ``u_pen.s3_step_r``), in ``g_engine[1]``, ``[3]``, ``[4]``, ``[6]``,
-  ``[8]`` and ``[10]``;
-- the child u sums into ``u_calc.o_s3_child_u`` from ``s2_u_neg_r``, in
-  ``g_engine[0]`` and ``[2]``;
-- the minus term into ``u_calc.s3_minus_r`` from ``s2_minus_neg_r``, in
-  ``g_engine[5]``, ``[7]`` and ``[9]``;
-- the candidate gates into ``u_llr.s3_cand_part_r``, in ``g_engine[11]``.
+.. list-table::
+   :header-rows: 1
 
-Alone the engine misses by 10.7 ps. Without wire loads the engines of this
-run time at +297.4 to +398.4 ps and the engine alone at +347.8 ps, so the
-difference is the wire that the synthesis report gives each net by the area
-of the whole netlist (section "Synthesis and layout timing").
+   * - Path
+     - Instances
+     - Endpoints
+     - Worst (ps)
+   * - Context of S4 into registers of ``jsd_llr`` (``s4_ctx_r`` to
+       ``u_llr.key_r`` and ``u_llr.xml_r``)
+     - ``g_engine[1]``, ``[3]``
+     - 214
+     - -191.5
+   * - Child u sums into ``u_calc.o_s3_child_u``, from the gates and
+       negations of S2 (``u_calc.s2_child_gate_r``, ``s2_u_neg_r``,
+       ``s2_ybar_gate_r``, ``s2_word_gate_r``) and from the R read
+       (``u_load.u_r.g_macros.rd_row_r``)
+     - every engine but ``g_engine[5]``
+     - 41
+     - -131.9
+   * - Cost into the enumerator's level state (``u_calc.o_s4_cost`` to
+       ``u_pen.level_r``)
+     - ``g_engine[10]``
+     - 61
+     - -85.5
+   * - Parent and cost into the clip level of ``jsd_llr``
+       (``s4_parent_r`` and ``u_calc.o_s4_cost`` to ``u_llr.s5_clip_level_r``)
+     - ``g_engine[6]``, ``[7]``, ``[11]``
+     - 36
+     - -74.7
+   * - Candidate gates into their parts in ``jsd_llr``
+       (``u_llr.s2_cand_gate_r`` to ``u_llr.s3_cand_part_r``)
+     - ``g_engine[0]``, ``[8]``
+     - 129
+     - -69.2
+   * - Plus term in ``u_calc`` (``u_calc.s2_neg_r`` to ``u_calc.s3_plus_r``)
+     - ``g_engine[0]``, ``[3]``, ``[5]``, ``[6]``, ``[7]``
+     - 12
+     - -61.5
+   * - Level gates into their parts in ``jsd_llr``
+       (``u_llr.s2_level_gate_r`` to ``u_llr.s3_level_part_r``)
+     - ``g_engine[5]``, ``[9]``
+     - 43
+     - -35.3
+   * - Up level into the enumerator's rank select
+       (``s2_up_level_r`` to ``u_pen.sel_rank_i_r``)
+     - ``g_engine[8]``
+     - 1
+     - -1.2
+   * - Minus term in ``u_calc`` (``u_calc.s2_minus_diag_r`` to
+       ``u_calc.s3_minus_r``)
+     - ``g_engine[0]``
+     - 1
+     - -0.9
+
+``u_qrd`` misses by 77.8 ps at two bits of ``u_load.norm_r`` from
+``u_load.partial_r``, a path that keeps +151.3 ps when the unit is
+synthesized alone. Without wire loads the engines of this run time at +354.7
+to +523.4 ps, so here too the misses come from the wire that the synthesis
+report gives each net by the area of the whole netlist (section "Synthesis and
+layout timing").
 
 The stream build (``make synth VARIANT=stream``, with ``SYNTH_THREADS=4``)
 has 2,762,063 cells, 513,637 registers and 442 macros, with a worst slack of
