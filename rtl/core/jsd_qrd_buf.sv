@@ -124,11 +124,10 @@ module jsd_qrd_buf
   );
 
   // ROOM
-  // Reservations and returns count one cycle late, which keeps the choice of
+  // Reservations come from a register of the writer and returns are
+  // registered here, so both count one cycle late, which keeps the choice of
   // the next matrix off this path. The single writer of a buffer never
   // reserves in two cycles running, so it always sees its own last one.
-  logic                   reserve_r;
-  logic [      LABEL_W:0] reserve_cols_r;
   logic                   release_r;
   logic [      LABEL_W:0] release_cols_r;
   logic                   pop_r;
@@ -137,23 +136,20 @@ module jsd_qrd_buf
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      reserve_r   <= 1'b0;
       release_r   <= 1'b0;
       pop_r       <= 1'b0;
       free_cols_r <= COUNT_W'(COL_DEPTH);
       free_hdrs_r <= HDR_COUNT_W'(HDR_DEPTH);
     end else begin
-      reserve_r <= i_reserve;
       release_r <= i_release;
       pop_r <= i_head_pop;
-      free_cols_r <= free_cols_r - (reserve_r ? COUNT_W'(reserve_cols_r) : '0)
+      free_cols_r <= free_cols_r - (i_reserve ? COUNT_W'(i_reserve_cols) : '0)
           + (release_r ? COUNT_W'(release_cols_r) : '0);
-      free_hdrs_r <= free_hdrs_r - HDR_COUNT_W'(reserve_r) + HDR_COUNT_W'(pop_r);
+      free_hdrs_r <= free_hdrs_r - HDR_COUNT_W'(i_reserve) + HDR_COUNT_W'(pop_r);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    reserve_cols_r <= i_reserve_cols;
     release_cols_r <= i_release_cols;
   end
 
@@ -166,7 +162,7 @@ module jsd_qrd_buf
 
   a_header_credit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      int'(hdr_count) + int'(free_hdrs_r) - int'(reserve_r) + int'(pop_r) <= HDR_DEPTH);
+      int'(hdr_count) + int'(free_hdrs_r) - int'(i_reserve) + int'(pop_r) <= HDR_DEPTH);
 
   a_reserve_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_reserve |=> !i_reserve);

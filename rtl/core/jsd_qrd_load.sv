@@ -48,8 +48,6 @@ module jsd_qrd_load
   logic [BANKS-1:0] full_r;
   logic load_bank_r;
   logic loading_r;
-  logic [LEVEL_W-1:0] load_col_r;
-  logic [LEVEL_W-1:0] load_row_r;
   logic [MAG_W-1:0] mag_r;  // OR of |v| - 1 over the matrix
 
   logic beat_fire;
@@ -82,14 +80,68 @@ module jsd_qrd_load
 
   // BEAT REGISTER
   // Words are placed one cycle after their beat is accepted, which keeps
-  // the placement off the path from the port.
-  logic                        place_valid_r;
-  logic                        place_first_r;
-  logic                        place_last_r;
-  logic                        place_bank_r;
-  logic [NT_W-1:0]             place_nt_r;
-  logic [NT_W-1:0]             place_nr_r;
-  logic [     3:0][WORD_W-1:0] place_data_r;
+  // the placement off the path from the port. Each word lane keeps its own
+  // position, and the words that a beat uses are known when it is accepted,
+  // so neither the stage writes nor the exponent wait for the positions of
+  // the other words.
+  typedef struct packed {
+    logic [LEVEL_W:0]   col;
+    logic [LEVEL_W-1:0] row;
+  } position_t;
+
+  function automatic position_t next_word(position_t position, logic [NT_W-1:0] nr);
+    position_t result;
+    if ({1'b0, position.row} + 1'b1 == nr) begin
+      result.col = position.col + 1'b1;
+      result.row = '0;
+    end else begin
+      result.col = position.col;
+      result.row = position.row + 1'b1;
+    end
+    return result;
+  endfunction
+
+  function automatic position_t next_beat(position_t position, logic [NT_W-1:0] nr);
+    position_t result;
+    result = position;
+    for (int w = 0; w < WORDS; w++) begin
+      result = next_word(result, nr);
+    end
+    return result;
+  endfunction
+
+  logic                              place_valid_r;
+  logic                              place_first_r;
+  logic                              place_last_r;
+  logic                              place_bank_r;
+  logic      [ NT_W-1:0]             place_nt_r;
+  logic      [ NT_W-1:0]             place_nr_r;
+  logic      [      3:0][WORD_W-1:0] place_data_r;
+  logic      [WORDS-1:0]             place_used_r;
+  position_t [WORDS-1:0]             place_pos_r;
+  position_t [WORDS-1:0]             first_pos;
+  position_t [WORDS-1:0]             next_pos;
+  position_t [WORDS-1:0]             pos_r;  // lanes of the next beat of the matrix
+  logic      [ NT_W-1:0]             beat_nt;
+  logic      [ NT_W-1:0]             beat_nr;
+  logic      [      1:0]             beat_last_word;  // last word of the matrix in its beat
+
+  assign beat_nt = beat_first ? i_qin.nt : meta_r[load_bank_r].nt;
+  assign beat_nr = beat_first ? i_qin.nr : meta_r[load_bank_r].nr;
+  assign beat_last_word = 2'(beat_nt * beat_nr - 1'b1);
+
+  always_comb begin
+    position_t position;
+    position = '0;
+    for (int w = 0; w < WORDS; w++) begin
+      first_pos[w] = position;
+      position = next_word(position, i_qin.nr);
+    end
+  end
+
+  for (genvar w = 0; w < WORDS; w++) begin : g_next_pos
+    assign next_pos[w] = place_valid_r ? next_beat(place_pos_r[w], place_nr_r) : pos_r[w];
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -100,25 +152,24 @@ module jsd_qrd_load
   end
 
   always_ff @(posedge i_clk) begin
+    pos_r <= next_pos;
     if (beat_fire && !beat_marker) begin
       place_first_r <= beat_first;
       place_last_r  <= beat_last;
       place_bank_r  <= load_bank_r;
-      place_nt_r    <= beat_first ? i_qin.nt : meta_r[load_bank_r].nt;
-      place_nr_r    <= beat_first ? i_qin.nr : meta_r[load_bank_r].nr;
+      place_nt_r    <= beat_nt;
+      place_nr_r    <= beat_nr;
       place_data_r  <= i_qin.data;
+      place_pos_r   <= beat_first ? first_pos : next_pos;
+      for (int w = 0; w < WORDS; w++) begin
+        place_used_r[w] <= !beat_last || 2'(w) <= beat_last_word;
+      end
     end
   end
 
   // WORD PLACEMENT
-  logic [  WORDS-1:0][LEVEL_W-1:0] word_col;
-  logic [  WORDS-1:0][LEVEL_W-1:0] word_row;
-  logic [  WORDS-1:0]              word_used;
-  logic [LEVEL_W-1:0]              next_col;
-  logic [  LEVEL_W:0]              end_col;
-  logic [LEVEL_W-1:0]              next_row;
-  logic [  MAG_W-1:0]              beat_mag;
-  logic [  MAG_W-1:0]              mag_nxt;
+  logic [MAG_W-1:0] beat_mag;
+  logic [MAG_W-1:0] mag_nxt;
 
   function automatic logic [MAG_W-1:0] mag_minus_one(logic signed [SAMPLE_W-1:0] value);
     if (value > 0) begin
@@ -131,30 +182,14 @@ module jsd_qrd_load
   endfunction
 
   always_comb begin
-    logic        [LEVEL_W:0] col;
-    logic        [LEVEL_W:0] row;
-    jsd_sample_t             sample;
-    col      = place_first_r ? '0 : {1'b0, load_col_r};
-    row      = place_first_r ? '0 : {1'b0, load_row_r};
+    jsd_sample_t sample;
     beat_mag = '0;
     for (int w = 0; w < WORDS; w++) begin
-      sample       = place_data_r[w];
-      word_col[w]  = col[LEVEL_W-1:0];
-      word_row[w]  = row[LEVEL_W-1:0];
-      word_used[w] = col < place_nt_r;
-      if (word_used[w]) begin
+      sample = place_data_r[w];
+      if (place_used_r[w]) begin
         beat_mag = beat_mag | mag_minus_one(sample.re) | mag_minus_one(sample.im);
       end
-      if (row + 1'b1 == place_nr_r) begin
-        row = '0;
-        col = col + 1'b1;
-      end else begin
-        row = row + 1'b1;
-      end
     end
-    end_col  = col;
-    next_col = col[LEVEL_W-1:0];
-    next_row = row[LEVEL_W-1:0];
   end
 
   assign mag_nxt = (place_first_r ? '0 : mag_r) | beat_mag;
@@ -178,23 +213,42 @@ module jsd_qrd_load
       meta_r[load_bank_r].nr  <= i_qin.nr;
     end
     if (place_valid_r) begin
-      load_col_r <= next_col;
-      load_row_r <= next_row;
-      mag_r      <= mag_nxt;
+      mag_r <= mag_nxt;
       if (place_last_r) begin
         meta_r[place_bank_r].exponent <= exponent;
       end
       for (int w = 0; w < WORDS; w++) begin
-        if (word_used[w]) begin
-          stage_r[place_bank_r][word_col[w]][word_row[w]] <= place_data_r[w];
+        if (place_used_r[w]) begin
+          stage_r[place_bank_r][place_pos_r[w].col[LEVEL_W-1:0]][place_pos_r[w].row] <=
+              place_data_r[w];
         end
       end
     end
   end
 
-  assign o_exp_valid = place_valid_r && place_last_r;
-  assign o_exp_tag   = meta_r[place_bank_r].tag;
-  assign o_exponent  = exponent;
+  // The exponent goes to the tag store one cycle after the last beat is
+  // placed, from registers, since its write reaches every tag. It is read
+  // only when the matrix leaves, long after.
+  logic             exp_valid_r;
+  logic [TAG_W-1:0] exp_tag_r;
+  logic [EXP_W-1:0] exp_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      exp_valid_r <= 1'b0;
+    end else begin
+      exp_valid_r <= place_valid_r && place_last_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    exp_tag_r <= meta_r[place_bank_r].tag;
+    exp_r     <= exponent;
+  end
+
+  assign o_exp_valid = exp_valid_r;
+  assign o_exp_tag   = exp_tag_r;
+  assign o_exponent  = exp_r;
 
   // EMISSION
   logic                emit_bank_r;  // next bank to emit
@@ -214,8 +268,25 @@ module jsd_qrd_load
   assign emit_start = full_r[emit_bank_r] && (!emitting_r || emit_last)
       && int'(i_free_cols) >= int'(bank_cols) && i_free_hdrs != '0;
 
-  assign o_reserve = emit_start;
-  assign o_reserve_cols = bank_cols;
+  // The reservation leaves from a register, and the buffer counts it in the
+  // cycle that it arrives.
+  logic             reserve_r;
+  logic [LABEL_W:0] reserve_cols_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      reserve_r <= 1'b0;
+    end else begin
+      reserve_r <= emit_start;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    reserve_cols_r <= bank_cols;
+  end
+
+  assign o_reserve      = reserve_r;
+  assign o_reserve_cols = reserve_cols_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -387,9 +458,15 @@ module jsd_qrd_load
       i_qin_valid && beat_first |-> i_qin.nt != '0 && i_qin.nt <= i_qin.nr
       && i_qin.nr <= NT_W'(NR_MAX));
 
+  for (genvar w = 0; w < WORDS; w++) begin : g_word_checks
+    a_used_in_matrix :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        place_valid_r |-> place_used_r[w] == (place_pos_r[w].col < place_nt_r));
+  end
+
   a_last_on_matrix_end :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      place_valid_r |-> place_last_r == (end_col >= place_nt_r));
+      place_valid_r |-> place_last_r == (next_pos[0].col >= place_nt_r));
 
   a_input_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

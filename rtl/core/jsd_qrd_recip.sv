@@ -27,10 +27,10 @@ module jsd_qrd_recip
   localparam logic [RECIP_MANT_W-1:0] MANT_MAX = '1;
 
   logic [  LATENCY-1:0] valid_r;
-  logic [TAG_WIDTH-1:0] tag_r   [LATENCY];
+  logic [TAG_WIDTH-1:0] tag_r   [  LATENCY];
   logic [  LATENCY-1:0] final_r;
   logic [  LATENCY-1:0] zero_r;
-  logic [     LZ_W-1:0] lz_r    [LATENCY];
+  logic [     LZ_W-1:0] lz_r    [LATENCY-1];
   logic [     LZ_W-1:0] lz;
 
   always_ff @(posedge i_clk) begin
@@ -46,7 +46,9 @@ module jsd_qrd_recip
     lz_r[0]  <= lz;
     for (int s = 1; s < LATENCY; s++) begin
       tag_r[s] <= tag_r[s-1];
-      lz_r[s]  <= lz_r[s-1];
+    end
+    for (int s = 1; s < LATENCY - 1; s++) begin
+      lz_r[s] <= lz_r[s-1];
     end
     final_r <= {final_r[LATENCY-2:0], i_final};
     zero_r  <= {zero_r[LATENCY-2:0], i_diag == '0};
@@ -121,19 +123,26 @@ module jsd_qrd_recip
   end
 
   // NEWTON UPDATE
-  logic signed [RECIP_MANT_W+1:0] mant_wide;
-  logic        [RECIP_MANT_W-1:0] mant_r;
+  // A zero diagonal is cleared in this stage, so that every output comes
+  // straight from a register. The outputs are written into every tag of two
+  // stores.
+  logic signed [ RECIP_MANT_W+1:0] mant_wide;
+  logic        [ RECIP_MANT_W-1:0] mant_r;
+  logic        [RECIP_SHIFT_W-1:0] shift_r;
 
   assign mant_wide = $signed({2'b00, seed_s4_r}) + correction_r;
 
   always_ff @(posedge i_clk) begin
-    if (mant_wide > $signed({2'b00, MANT_MAX})) begin
+    if (zero_r[LATENCY-2]) begin
+      mant_r <= '0;
+    end else if (mant_wide > $signed({2'b00, MANT_MAX})) begin
       mant_r <= MANT_MAX;
     end else if (mant_wide < $signed({2'b00, MANT_MIN})) begin
       mant_r <= MANT_MIN;
     end else begin
       mant_r <= mant_wide[RECIP_MANT_W-1:0];
     end
+    shift_r <= zero_r[LATENCY-2] ? '0 : RECIP_SHIFT_W'(FRACTION - int'(lz_r[LATENCY-2]));
   end
 
   // OUTPUT
@@ -141,8 +150,8 @@ module jsd_qrd_recip
   assign o_tag         = tag_r[LATENCY-1];
   assign o_final       = final_r[LATENCY-1];
   assign o_recip.zero  = zero_r[LATENCY-1];
-  assign o_recip.mant  = zero_r[LATENCY-1] ? '0 : mant_r;
-  assign o_recip.shift = zero_r[LATENCY-1] ? '0 : RECIP_SHIFT_W'(FRACTION - int'(lz_r[LATENCY-1]));
+  assign o_recip.mant  = mant_r;
+  assign o_recip.shift = shift_r;
 
   // ASSERTIONS
   a_error_term_fits :

@@ -235,10 +235,32 @@ module jsd_qrd_step
     end
   end
 
-  assign o_reserve                = start && pick_on && !pick_second;
-  assign o_reserve_cols           = step_cols(pick_hdr.nt, pick_hdr.nr, pick_hdr.k) - 1'b1;
-  assign buf_reserve[SECOND]      = start && pick_on && pick_second;
-  assign buf_reserve_cols[SECOND] = step_cols(pick_hdr.nt, pick_hdr.nr, pick_hdr.k) - 1'b1;
+  // RESERVATION
+  // The reservation leaves from a register, since the room that it was
+  // checked against comes from the next step. The buffers count it in the
+  // cycle that it arrives.
+  logic             reserve_next_r;
+  logic             reserve_second_r;
+  logic [LABEL_W:0] reserve_cols_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      reserve_next_r   <= 1'b0;
+      reserve_second_r <= 1'b0;
+    end else begin
+      reserve_next_r   <= start && pick_on && !pick_second;
+      reserve_second_r <= start && pick_on && pick_second;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    reserve_cols_r <= step_cols(pick_hdr.nt, pick_hdr.nr, pick_hdr.k) - 1'b1;
+  end
+
+  assign o_reserve                = reserve_next_r;
+  assign o_reserve_cols           = reserve_cols_r;
+  assign buf_reserve[SECOND]      = reserve_second_r;
+  assign buf_reserve_cols[SECOND] = reserve_cols_r;
 
   assign release_cols[FIRST]      = last_read && !cur_buf_r;
   assign release_cols[SECOND]     = last_read && cur_buf_r;
