@@ -203,3 +203,6 @@ coverage:
 
 # EQUIVALENCE AND NETLIST TEST
 include syn/signoff.mk
+
+# SORTED QR BY PART
+include syn/qrd.mk
