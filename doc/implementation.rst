@@ -429,6 +429,118 @@ timing changes to ``jsd_eng``, ``jsd_csr``, ``jsd_rob``, ``jsd_qhy``,
 ``jsd_hbuf`` and the reset copies of ``jsd_top``. Those units have not been
 laid out again since.
 
+Sorted QR layout by part
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``jsd_qrd`` is laid out by part, not whole. ``make qrd-synth`` synthesizes
+it once with ``jsd_qrd_load`` and ``jsd_qrd_step`` kept as modules with the
+ports of their text and cuts the loader and the four steps (P = 0 to 3)
+out of that netlist. ``make qrd-pnr`` (``PART=...`` for some) lays out each
+of them alone from the common config and SDC, and checks it with
+``check_layout.py`` as ``make pnr`` does. The top of the unit (tags, row
+stores and output, 59,427 cells and 80 macros) is not laid out, because
+the flow cannot take a netlist whose steps are modules without a layout
+view. We chose parts because the whole unit, at 566,912 cells after global
+routing, had not finished in its earlier run, while a step of 148,814 cells
+took 13 minutes.
+
+The first try used the config as it is. Step 0 ended detailed routing with
+548 violations, all on M4, V4 and M5 at the pin edges of its
+``fakeregfile_128x64`` macros, 120 of them shorts, so extraction refused
+the layout. After global routing its worst setup slack was -186.8 ps, on
+the path from ``i_next_free_cols`` through the choice of the next matrix to
+``o_reserve_cols``, which had only the 20% of the period that the SDC
+leaves between an input and an output. That path was moved behind a
+register in the RTL (see the QR notes, section "Stage timing"), and every
+part was laid out again with a 6 um macro halo given on the command line
+(``QRD_LAYOUT_ARGS='MACRO_PLACE_HALO="6 6"'``), as in the ``jsd_rob``
+trial. Each part ran with 3 cores under a load average of about 40.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Cells (macros)
+     - Die (um²)
+     - Router violations
+     - Setup / hold after global routing (WC)
+     - Final WC setup / hold
+     - Final BC setup / hold
+     - Time (s)
+     - Result
+   * - ``jsd_qrd_load``
+     - 35,225 (0)
+     - 12,939
+     - 0
+     - +240.9 / +11.8
+     - +254.7 / +28.6
+     - +414.6 / +12.8
+     - 229
+     - passed, 36,911 of 36,911 nets routed
+   * - step 3
+     - 40,210 (5), synthesized
+     - 43,796
+     - 322
+     - +321.1 / +11.8
+     - not reported
+     - not reported
+     - 211
+     - failed, router violations
+   * - step 2
+     - 84,729 (9), synthesized
+     - 77,752
+     - 339
+     - +220.0 / +10.8
+     - not reported
+     - not reported
+     - 343
+     - failed, router violations
+   * - step 1
+     - 111,049 (22), synthesized
+     - 101,106
+     - 756
+     - +252.1 / +11.9
+     - not reported
+     - not reported
+     - 687
+     - failed, router violations
+   * - step 0
+     - 148,814 (29), synthesized
+     - 129,514
+     - 1,296
+     - +202.4 / +10.9
+     - not reported
+     - not reported
+     - 691
+     - failed, router violations
+
+Cells of a failed part are those of its synthesis, because the flow's final
+report, which counts them, stops where extraction refuses the shorts. Its
+corner slacks after routing are not reported for the same reason, and the
+slacks after global routing are the flow's own at WC.
+
+With the 6 um halo step 0 ended worse than in the first try, which had
+548 violations after 788 s with the 2 um halo (on the RTL before the
+reservation register). The smaller steps were laid out with the 6 um halo
+only.
+
+Only routing fails. Every step meets setup and hold after global routing,
+and the violations sit on M4 at the pin edges of some of the
+``fakeregfile_128x64`` macros, where the macro's own M4 supply pins end
+0.048 um inside the edge that holds its signal pins. Other macros of the
+same layouts route clean. In step 3 the failing macros form a column
+against the left core edge, as in ``jsd_dma``. In step 2 the one failing
+macro stands 30 um from the edge, with its pins facing a neighbour 12.7 um
+away, and in step 0 about seven macros fail, in two columns near the left
+edge. After the two tries we stopped, and the placement of these macros is
+left to the config (see the known issues).
+
+The clock tree of each part kept within the 50 ps bound, with 28.6 to
+41.4 ps between the latest and earliest clock pin of its worst pair after
+clock tree synthesis. The ``setup skew`` line of the same report reads 72.7
+to 83.0 ps, because it adds the 50 ps setup uncertainty, less the
+reconvergence pessimism.
+
 Equivalence and netlist test results
 ------------------------------------
 
@@ -472,6 +584,49 @@ start in any state. Both are stated in each result line.
 ``jsd_qrd`` proves in 732 s when it is synthesized with ``SYNTH_PROVABLE=1``,
 which leaves out the rewrites that are hardest to prove, but its worst
 slack alone then drops from +78.5 ps to -104.6 ps. No target sets it.
+
+Sorted QR proof by part
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``make qrd-equiv`` proves ``jsd_qrd`` by part, without ``SYNTH_PROVABLE``,
+so the proof costs no slack. The loader and each step are proved alone
+against their RTL (a step against ``jsd_qrd_step`` with its own ``P``), from
+the cut of the ``make qrd-synth`` netlist (``NETLIST=synth``) or from the
+part's final layout netlist (``NETLIST=routed``, the default). The top of
+the unit is proved from the synthesized netlist with the loader and the
+steps as black boxes in both the netlist and the reference
+(``tools/equiv_boxed.sh``), so together the proofs cover every cell of the
+unit. Each proof lets registers pair by function (``mode: replace``), and
+the proofs of the loader and the top treat the x of a default branch in
+the RTL as a don't-care. Times are wall-clock under a load average of about 40.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Synthesized netlist
+     - Routed netlist
+   * - ``jsd_qrd_load``
+     - proved, 59 s, x as don't-care
+     - proved, 109 s, x as don't-care
+   * - step 0
+     - proved, 373 s
+     - proved, 142 s (a failed layout)
+   * - step 1
+     - proved, 269 s
+     - proved, 332 s (a failed layout)
+   * - step 2
+     - proved, 226 s
+     - proved, 240 s (a failed layout)
+   * - step 3
+     - proved, 82 s
+     - proved, 123 s (a failed layout)
+   * - top, with the loader and steps as boxes
+     - proved, 133 s, x as don't-care
+     - not laid out
+
+The routed netlists of the steps come from layouts that failed in detailed
+routing, so they prove the netlist that the flow wrote, not a clean layout.
 
 ``make pnr-netlist`` passed: the one-engine top (846,503 cells, 190,708
 registers, synthesized in about 1,600 s) ran ``back_to_back`` in 31 s and
