@@ -432,10 +432,10 @@ laid out again since.
 Sorted QR layout by part
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-``jsd_qrd`` is laid out by part, not whole. ``make qrd-synth`` synthesizes
-it once with ``jsd_qrd_load`` and ``jsd_qrd_step`` kept as modules with the
-ports of their text and cuts the loader and the four steps (P = 0 to 3)
-out of that netlist. ``make qrd-pnr`` (``PART=...`` for some) lays out each
+``jsd_qrd`` is laid out by part. ``make qrd-synth`` synthesizes it once
+with ``jsd_qrd_load`` and ``jsd_qrd_step`` kept as modules with the ports
+of their text and cuts the loader and the four steps (P = 0 to 3) out of
+that netlist. ``make qrd-pnr`` (``PART=...`` for some) lays out each
 of them alone from the common config and SDC, and checks it with
 ``check_layout.py`` as ``make pnr`` does. The top of the unit (tags, row
 stores and output, 59,427 cells and 80 macros) is not laid out, because
@@ -451,10 +451,10 @@ the layout. After global routing its worst setup slack was -186.8 ps, on
 the path from ``i_next_free_cols`` through the choice of the next matrix to
 ``o_reserve_cols``, which had only the 20% of the period that the SDC
 leaves between an input and an output. That path was moved behind a
-register in the RTL (see the QR notes, section "Stage timing"), and every
-part was laid out again with a 6 um macro halo given on the command line
-(``QRD_LAYOUT_ARGS='MACRO_PLACE_HALO="6 6"'``), as in the ``jsd_rob``
-trial. Each part ran with 3 cores under a load average of about 40.
+register in the RTL (see "Sorted QR (jsd_qrd)", section "Stage timing"),
+and every part was laid out again with a 6 um macro halo given on the
+command line (``QRD_LAYOUT_ARGS='MACRO_PLACE_HALO="6 6"'``), as in the
+``jsd_rob`` trial. Each part ran with 3 cores under a load average of about 40.
 
 .. list-table::
    :header-rows: 1
@@ -534,6 +534,21 @@ macro stands 30 um from the edge, with its pins facing a neighbour 12.7 um
 away, and in step 0 about seven macros fail, in two columns near the left
 edge. After the two tries we stopped, and the placement of these macros is
 left to the config (see the known issues).
+
+To read the unit's own paths we also ran the whole unit, from its flat
+netlist of ``make synth-units UNIT=jsd_qrd``, through the same config and
+SDC to global routing (the flow's ``grt`` target, 17 minutes with 3 cores).
+It had 575,620 instances (145 macros) on a die of 424,781 um², and met
+setup by 176.7 ps (``i_rst_n`` to ``o_qout_valid``, 316.9 ps between
+registers, in the loader's norm sum) and hold by 10.2 ps at WC, against
+-462.3 ps in the earlier run. Between the two runs the RTL got its border
+registers and the synthesis began to read the LEFs, and we have not
+measured which of the two closed the gap. The whole unit was not taken to
+detailed routing, where its macros would meet the pin access problem of the
+parts. Its clock tree spans 44.5 ps between the two pins of its worst
+pair, which the flow's ``setup skew`` line gives as 89.6 ps, read the same
+way as below. The 93.1 ps of the earlier run may come from that line too,
+which we have not checked.
 
 The clock tree of each part kept within the 50 ps bound, with 28.6 to
 41.4 ps between the latest and earliest clock pin of its worst pair after
