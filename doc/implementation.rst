@@ -544,8 +544,7 @@ registers, in the loader's norm sum) and hold by 10.2 ps at WC, against
 -462.3 ps in the earlier run. Between the two runs the RTL got its border
 registers and the synthesis began to read the LEFs, and we have not
 measured which of the two closed the gap. The whole unit was not taken to
-detailed routing, where its macros would meet the pin access problem of the
-parts. Its clock tree spans 44.5 ps between the two pins of its worst
+detailed routing, where every part with these macros failed. Its clock tree spans 44.5 ps between the two pins of its worst
 pair, which the flow's ``setup skew`` line gives as 89.6 ps, read the same
 way as below. The 93.1 ps of the earlier run may come from that line too,
 which we have not checked.
@@ -600,6 +599,13 @@ start in any state. Both are stated in each result line.
 which leaves out the rewrites that are hardest to prove, but its worst
 slack alone then drops from +78.5 ps to -104.6 ps. No target sets it.
 
+``make pnr-netlist`` passed: the one-engine top (846,503 cells, 190,708
+registers, synthesized in about 1,600 s) ran ``back_to_back`` in 31 s and
+the reset check in 5 to 33 s. ``make pnr UNIT=jsd_csr`` passed end to end.
+The equivalence results and the netlist test were run on the RTL of this
+round before the timing changes were merged, so they too predate those
+changes.
+
 Sorted QR proof by part
 ~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -613,7 +619,8 @@ steps as black boxes in both the netlist and the reference
 (``tools/equiv_boxed.sh``), so together the proofs cover every cell of the
 unit. Each proof lets registers pair by function (``mode: replace``), and
 the proofs of the loader and the top treat the x of a default branch in
-the RTL as a don't-care. Times are wall-clock under a load average of about 40.
+the RTL as a don't-care. Times are wall-clock under a load average of
+about 40.
 
 .. list-table::
    :header-rows: 1
@@ -642,13 +649,6 @@ the RTL as a don't-care. Times are wall-clock under a load average of about 40.
 
 The routed netlists of the steps come from layouts that failed in detailed
 routing, so they prove the netlist that the flow wrote, not a clean layout.
-
-``make pnr-netlist`` passed: the one-engine top (846,503 cells, 190,708
-registers, synthesized in about 1,600 s) ran ``back_to_back`` in 31 s and
-the reset check in 5 to 33 s. ``make pnr UNIT=jsd_csr`` passed end to end.
-The equivalence results and the netlist test were run on the RTL of this
-round before the timing changes were merged, so they too predate those
-changes.
 
 Not run
 -------
