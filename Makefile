@@ -32,7 +32,7 @@ COMMON_CONFIGS := \
 config_top = $(word 1,$(subst :, ,$(1)))
 config_parameters = $(wordlist 2,99,$(subst :, ,$(1)))
 
-.PHONY: help lint elab test coverage formal mutants synth synth-units pnr versions
+.PHONY: help lint elab test coverage formal mutants synth synth-units pnr pnr-layout versions
 .PHONY: lint-format lint-common elab-common $(addprefix lint-,mm stream) $(addprefix elab-,mm stream)
 
 .DEFAULT_GOAL := help
@@ -48,6 +48,7 @@ help:
 	@echo "make synth-units   synthesize and time each unit alone (UNIT=NAME... for some)"
 	@echo "make pnr        lay out each unit alone (UNIT=NAME... for some), then pnr-equiv"
 	@echo "                and pnr-netlist"
+	@echo "make pnr-layout lay out and check each unit alone, without the steps that follow"
 	@echo "make pnr-equiv  prove each unit's routed netlist equal to its RTL (NETLIST=synth for"
 	@echo "                the synthesized netlist, UNIT=NAME... for some)"
 	@echo "make pnr-netlist   synthesize the mm top with one engine (the 12-engine top is about"
@@ -159,7 +160,12 @@ synth-units:
 LAYOUT_DIR = $(BUILD_DIR)/synth/$(VARIANT)/layout
 LAYOUT_CONFIG := syn/layout/config.mk
 
-pnr:
+# The port delays count from one register of the unit (see the SDC), which
+# stands for the whole clock tree only while its skew is small, so a layout
+# whose tree skews more than this (ps) fails.
+LAYOUT_MAX_SKEW := 50
+
+pnr-layout:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME must name the folder of OpenROAD-flow-scripts"; exit 1; }
 	@test -n "$(LAYOUT_EXE)" || { echo "pnr: the layout tool is not installed"; exit 1; }
 	@status=0; for unit in $(UNITS); do \
@@ -172,8 +178,14 @@ pnr:
 	    OPENROAD_EXE=$(LAYOUT_EXE) NUM_CORES=$(JOBS) $(LAYOUT_TOOL_ARGS) > $(LAYOUT_DIR)/$$unit/flow.log 2>&1 \
 	    || { echo "layout of $$unit: FAILED, log in $(LAYOUT_DIR)/$$unit/flow.log"; status=1; continue; }; \
 	  echo "layout of $$unit took $$(( $$(date +%s) - start )) s"; \
-	  $(PYTHON) syn/layout/check_layout.py $(LAYOUT_DIR)/$$unit $$unit || status=1; \
+	  $(PYTHON) syn/layout/check_layout.py --max-skew $(LAYOUT_MAX_SKEW) $(LAYOUT_DIR)/$$unit $$unit || status=1; \
 	done; \
+	if [ $$status -ne 0 ]; then echo "pnr-layout: failed"; exit 1; fi; \
+	echo "pnr-layout: passed"
+
+pnr:
+	@status=0; \
+	$(MAKE) --no-print-directory pnr-layout UNITS="$(UNITS)" || status=1; \
 	$(MAKE) --no-print-directory pnr-equiv UNITS="$(UNITS)" || status=1; \
 	$(MAKE) --no-print-directory pnr-netlist || status=1; \
 	if [ $$status -ne 0 ]; then echo "pnr: failed"; exit 1; fi; \

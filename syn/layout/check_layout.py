@@ -1,4 +1,5 @@
 #!/usr/bin/env python3
+import argparse
 import json
 import re
 import sys
@@ -12,9 +13,53 @@ def fail(unit, reason):
     sys.exit(1)
 
 
+def clock_skew(unit, finish_report):
+    """Worst skew of the final clock tree, without the SDC's uncertainty."""
+    if not finish_report.is_file():
+        fail(unit, f"{finish_report} is missing")
+    lines = finish_report.read_text().splitlines()
+    try:
+        start = lines.index("finish report_clock_skew") + 2
+    except ValueError:
+        fail(unit, f"{finish_report} has no clock skew section")
+    skews = []
+    clock = None
+    for line in lines[start:]:
+        if line.startswith("====="):
+            break
+        text = line.strip()
+        if not text or set(text) == {"-"}:
+            continue
+        if text.startswith("Clock "):
+            clock = {"name": text.split()[1]}
+            continue
+        term = re.fullmatch(r"(-?[0-9.]+) (source latency|target latency|clock uncertainty"
+                            r"|CRPR|setup skew)\b.*", text)
+        if clock is None or not term:
+            fail(unit, f"line not understood in the clock skew section of {finish_report}: {line}")
+        clock[term.group(2)] = float(term.group(1))
+        if term.group(2) == "setup skew":
+            if not {"source latency", "target latency"} <= clock.keys():
+                fail(unit, f"the clock skew of {clock['name']} has no latencies")
+            tree = clock["source latency"] + clock["target latency"] + clock.get("CRPR", 0.0)
+            total = tree + clock.get("clock uncertainty", 0.0)
+            if abs(total - clock["setup skew"]) > 0.05:
+                fail(unit, f"the clock skew terms of {clock['name']} do not add up")
+            skews.append(tree)
+            clock = None
+    if clock is not None or not skews:
+        fail(unit, f"the clock skew section of {finish_report} gives no skew")
+    return max(skews)
+
+
 def main():
-    work_dir = Path(sys.argv[1])
-    unit = sys.argv[2]
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--max-skew", type=float, required=True)
+    parser.add_argument("work_dir", type=Path)
+    parser.add_argument("unit")
+    args = parser.parse_args()
+    work_dir = args.work_dir
+    unit = args.unit
     logs = work_dir / "logs" / "asap7" / unit / "base"
     reports = work_dir / "reports" / "asap7" / unit / "base"
 
@@ -56,18 +101,24 @@ def main():
             fail(unit, f"no slack at corner {corner}")
     unrouted = figures["unrouted"]
 
+    # CLOCK TREE SKEW
+    # The skew report adds the clock uncertainty, which is taken off again.
+    skew = clock_skew(unit, reports / "6_finish.rpt")
+
     slack_text = ", ".join(
         f"{corner} setup {slacks[corner][0]:.1f} ps hold {slacks[corner][1]:.1f} ps"
         for corner in CORNERS)
     print(f"layout of {unit}: {figures['cells']} cells ({figures['macros']} macros), "
           f"die {figures['die']} um2, {figures['nets'] - unrouted} of {figures['nets']} nets routed, "
-          f"{violations} router violations, {slack_text}")
+          f"{violations} router violations, {slack_text}, clock skew {skew:.1f} ps")
 
     problems = []
     if violations:
         problems.append("router violations")
     if unrouted:
         problems.append("unrouted nets")
+    if skew > args.max_skew:
+        problems.append(f"clock skew over {args.max_skew:g} ps")
     for corner in CORNERS:
         if slacks[corner][0] < 0:
             problems.append(f"negative setup slack at {corner}")
