@@ -119,7 +119,7 @@ LAYOUT_EXE ?= $(shell command -v laypnr)
 # SDC), which stands for the whole tree only where its skew is small. The
 # default bound is a tenth of the period, and a unit with macros came out with
 # 300 ps, so the tree is held to 50 ps.
-LAYOUT_TOOL_ARGS = CTS_ARGS="-max_skew 50"
+LAYOUT_TOOL_ARGS = CTS_ARGS="-max_skew $(LAYOUT_MAX_SKEW)"
 
 TOOL_VERSIONS = $(VERILATOR) --version; $(SLANG) --version; $(GATESYN) --version; \
 	$(POPPY) --version; laypnr --version; eqcheck --version
