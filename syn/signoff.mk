@@ -10,7 +10,7 @@ ROUTED_NETLIST = $(LAYOUT_DIR)/$(1)/results/asap7/$(1)/base/6_final.v
 
 # The proof is only guided by the stages, so they are written in every unit
 # synthesis that may be checked later.
-pnr synth-units pnr-equiv: SYNTH_WRITE_STAGES = 1
+pnr pnr-layout synth-units pnr-equiv: SYNTH_WRITE_STAGES = 1
 
 .PHONY: pnr-equiv pnr-netlist pnr-netlist-test pnr-netlist-reset
 
