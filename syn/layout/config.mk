@@ -17,7 +17,13 @@ export ADDITIONAL_LEFS = $(foreach macro,$(UNIT_MACROS),$(PLATFORM_DIR)/lef/$(ma
 export ADDITIONAL_LIBS = $(foreach macro,$(UNIT_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
+
+# The script places every macro, so the automatic placer finds none left.
 export MACRO_PLACEMENT_TCL = $(CONFIG_DIR)/place_macros.tcl
+
+# Rows stop 6 um left and right of each macro, which leaves a strip free of
+# cells and their rails in front of the pins for the router to fan them out.
+export MACRO_ROWS_HALO_X = 6
 
 # CORNERS
 # The macros have one Liberty view each, which serves both corners.
@@ -27,8 +33,9 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # FLOORPLAN
-# Macros are placed against the core edge, so a unit with macros gets a wider
-# margin to avoid a port channel too narrow for its buses. A unit without
+# A unit with macros gets a wider margin, which keeps a port channel wide
+# enough for its buses around the macro columns, and a lower utilization for the
+# cells that crowd at the macro pins. A unit without
 # macros is bounded by its pins instead (the dispatcher has 4,231, which need
 # a die perimeter of 406 um at half the tracks), so it gets a sparser core.
 export CORE_ASPECT_RATIO = 1

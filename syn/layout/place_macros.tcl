@@ -8,9 +8,12 @@ set core_uy [expr {[$core yMax] / double($dbu)}]
 
 lassign $::env(MACRO_PLACE_HALO) halo_x halo_y
 
-# M4 and M5 tracks of the platform, in database units
-set track_offset 12
+# Tracks of the platform in database units. M4 and M5 have a pitch of 48
+# from an offset of 12, M3 a pitch of 36 from an offset of 9, and both
+# patterns repeat every 144.
 set track_pitch 48
+set grid_pitch 144
+set pin_center_phase 132
 
 # Rounds a position in microns to the nearest one at phase in database units.
 proc snap {position phase dbu pitch} {
@@ -74,55 +77,38 @@ proc column_width {column dbu} {
   return $width
 }
 
-# PAIRS
+# PLACEMENT
 # Every macro of the platform has its signal pins on M4 along its left side,
-# on every second track. Columns are paired back to back with their pins
-# facing out, so that each pin side faces a wide channel of cells and never
-# another macro or the core edge. The left column of a pair is placed R0, the
-# right one MY, and a column left over faces left.
-set groups {}
-for {set index 0} {$index < [llength $columns]} {incr index 2} {
-  lappend groups [lrange $columns $index [expr {$index + 1}]]
-}
-
-set slot_width [expr {($core_ux - $core_lx) / [llength $groups]}]
-set slot_lx $core_lx
-foreach group $groups {
-  set widths {}
-  foreach entry $group {
-    lappend widths [column_width [lindex $entry 0] $dbu]
-  }
-  set group_width [expr {[tcl::mathop::+ {*}$widths] + ([llength $group] - 1) * $halo_x}]
-  set x [expr {$slot_lx + ($slot_width - $group_width) / 2}]
-  if {$x - $core_lx < $edge_margin || $core_ux - ($x + $group_width) < $edge_margin} {
+# on every second track. All macros are placed R0, and each column sits at
+# the right end of an equal share of the core width, so that every pin side
+# faces a channel of cells the width of that share less the column, and the
+# last column's back keeps the margin to the core edge. Mirrored (MY)
+# columns were tried and left hundreds of M4 spacing violations along their
+# pins, where R0 columns in the same runs had almost none.
+set slot_width [expr {($core_ux - $edge_margin - $core_lx) / [llength $columns]}]
+set slot_ux [expr {$core_lx + $slot_width}]
+foreach entry $columns {
+  lassign $entry column height
+  set width [column_width $column $dbu]
+  set x [expr {$slot_ux - $width}]
+  if {$x - $core_lx < $edge_margin} {
     utl::error FLW 902 "The macro columns do not fit the core with room for their pins."
   }
 
-  set side 0
-  foreach entry $group width $widths {
-    lassign $entry column height
-    set orientation [expr {$side == 0 ? "R0" : "MY"}]
-    set y [expr {$core_ly + ($core_uy - $core_ly - $height) / 2}]
-    foreach inst $column {
-      set master [$inst getMaster]
-      set pin_width [signal_pin_width $master]
-      set macro_width [expr {[$master getWidth] / double($dbu)}]
-      # A narrower macro sits against the back of its column.
-      set macro_x [expr {$side == 0 ? $x + $width - $macro_width : $x}]
-      # The pins sit on M4 tracks, and each pin lies midway between two M5
-      # tracks. A pin crossed by an M5 track drew the router into vias that
-      # broke spacing to the macro's own M4 obstruction.
-      set pin_center [expr {$side == 0 ? $pin_width / 2 : [$master getWidth] - $pin_width / 2}]
-      set origin_x [snap $macro_x [expr {$track_offset + $track_pitch / 2 - $pin_center}] \
-        $dbu $track_pitch]
-      set origin_y [snap $y 0 $dbu $track_pitch]
-      place_macro -macro_name [$inst getName] -location [list $origin_x $origin_y] \
-        -orientation $orientation -exact
-      $inst setPlacementStatus FIRM
-      set y [expr {$y + [$master getHeight] / double($dbu) + $halo_y}]
-    }
-    set x [expr {$x + $width + $halo_x}]
-    incr side
+  set y [expr {$core_ly + ($core_uy - $core_ly - $height) / 2}]
+  foreach inst $column {
+    set master [$inst getMaster]
+    # The pins sit on M4 tracks, and no M3 or M5 track crosses a pin. Columns
+    # whose pins were crossed by an M3 or an M5 track left hundreds of M4
+    # spacing faults at their pins, where the router reached them through
+    # vias on the pins.
+    set pin_center [expr {[signal_pin_width $master] / 2}]
+    set origin_x [snap $x [expr {$pin_center_phase - $pin_center}] $dbu $grid_pitch]
+    set origin_y [snap $y 0 $dbu $track_pitch]
+    place_macro -macro_name [$inst getName] -location [list $origin_x $origin_y] \
+      -orientation R0 -exact
+    $inst setPlacementStatus FIRM
+    set y [expr {$y + [$master getHeight] / double($dbu) + $halo_y}]
   }
-  set slot_lx [expr {$slot_lx + $slot_width}]
+  set slot_ux [expr {$slot_ux + $slot_width}]
 }
