@@ -40,11 +40,63 @@ unit alone, or those named by ``UNIT``, unless its netlist is newer than the
 RTL, the SDC and the synthesis script, and hands the netlist to the stock
 OpenROAD-flow-scripts as ``SYNTH_NETLIST_FILES``. ``FLOW_HOME`` must name the
 flow's folder. The config reads only the macros that the netlist instantiates,
-places them with a halo of 2 um, and times the design at the WC and BC
-corners. A hook at the end of the flow (``syn/layout/report_corners.tcl``)
-writes the setup and hold slack of each corner and counts signal nets that
-have no wire. ``syn/layout/check_layout.py`` then fails the unit on any router
-violation, unrouted net or negative slack.
+places them by a script of its own (below), and times the design at the WC
+and BC corners. A hook at the end of the flow
+(``syn/layout/report_corners.tcl``) writes the setup and hold slack of each
+corner and counts signal nets that have no wire. ``syn/layout/check_layout.py``
+then fails the unit on any router violation, unrouted net, negative slack, or
+a final clock tree that skews more than 50 ps (see the port delays below). It
+reads the skew from the clock skew section of the flow's final report, less
+the clock uncertainty that the report adds. A missing report, a missing
+section or a line it cannot parse fails the unit as well. ``make pnr-layout``
+runs the layouts and these checks without the sign-off steps that follow.
+
+Every ASAP7 macro has its signal pins on M4 along one long side, on every
+second track. The automatic placer set the register files of ``jsd_dma`` and
+``jsd_rob`` side by side with channels of 2 to 5 um and against the core
+edge, and the router failed there. ``syn/layout/place_macros.tcl`` now places
+the macros of every unit before the automatic placer runs, which then finds
+none left to place:
+
+- The macros are taken in order of instance name, so that the tiles of one
+  RAM stay together, and stacked into columns with the halo (2 um) between
+  them. A column ends at least 10 um from the core edge.
+- Every macro is placed R0, with its pins facing left. The core width less
+  the 10 um margin is shared equally among the columns, and each column sits
+  at the right end of its share, centred in height. Each pin side thus
+  faces a channel of cells as wide as the share less the column, and never
+  the pins of another macro.
+- Rows stop 6 um to the left and right of each macro
+  (``MACRO_ROWS_HALO_X``), so the router fans the pins out over a strip
+  free of cells and rails.
+- Each macro is snapped so that its pins lie on M4 tracks and no M3 or M5
+  track crosses a pin. Both track patterns repeat every 144 nm, so every
+  pin's left edge lies 120 nm past a multiple of 144 nm.
+
+We came to this arrangement in several runs of ``jsd_dma`` and ``jsd_rob``,
+each stopped or failed in detailed routing. Their violations lay almost all
+on M4 at the pins of some columns and not others. Every column that failed
+had an M3 or an M5 track through its pins, though some such columns routed
+clean. The faults were the M4 pads of vias that the router set on the pins,
+which broke spacing to the macro's own M4 obstruction.
+
+- Columns paired back to back, the right column mirrored (MY) with its pins
+  facing right, each macro placed by the placer's own snapping. ``jsd_dma``
+  had 280 violations after five passes, when we stopped it, nearly all
+  along the pins of its MY column, which an M5 track crossed.
+- The same with the pins kept clear of M5 tracks only. ``jsd_dma`` routed
+  clean, and ``jsd_rob`` still had about 560 violations along its MY column
+  after five passes, when we stopped it.
+- Every column R0, at first centred in its share of the core and then at
+  its right end, with pins clear of M5 tracks only. ``jsd_dma`` failed along
+  the columns whose pins an M3 track crossed (down to 6 violations in one
+  run, which extraction then refused as a short).
+- M4 or M5 closed over the strip inside each macro between its pins and its
+  power pins, to keep vias off it. This made ``jsd_dma`` worse (515 and
+  708 violations), and was dropped.
+
+The script stops with an error where a macro is taller than the core allows
+or the columns leave less than 10 um to the core edge.
 
 After the layout checks ``make pnr`` runs two sign-off steps, and fails if
 any unit or step fails:
@@ -98,8 +150,9 @@ macros of ``jsd_hbuf``. The values are:
      - Hold of the receiving flop, covered by the 10 ps hold uncertainty
 
 The reference is the first register clock pin by name. It stands for the
-whole tree only while the tree's skew is small, so layout bounds the skew of
-the clock tree to 50 ps (``tools/``). Without the bound the tree of
+whole tree only while the tree's skew is small, so layout builds the clock
+tree to a skew of 50 ps (``LAYOUT_MAX_SKEW`` in the ``Makefile``) and fails a
+unit whose final tree exceeds it. Without the bound the tree of
 ``jsd_hbuf`` reached its macros between 213 and 518 ps. Synthesis reads the
 same SDC with an ideal clock, where the reference pin changes nothing.
 

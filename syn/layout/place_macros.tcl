@@ -79,12 +79,11 @@ proc column_width {column dbu} {
 
 # PLACEMENT
 # Every macro of the platform has its signal pins on M4 along its left side,
-# on every second track. All macros are placed R0, and each column sits at
-# the right end of an equal share of the core width, so that every pin side
-# faces a channel of cells the width of that share less the column, and the
-# last column's back keeps the margin to the core edge. Mirrored (MY)
-# columns were tried and left hundreds of M4 spacing violations along their
-# pins, where R0 columns in the same runs had almost none.
+# on every second track. All macros are placed R0, so no two pin sides face
+# each other, and each column sits at the right end of an equal share of the
+# core width. Every pin side thus faces a channel of cells the width of that
+# share less the column, and the last column's back keeps the margin to the
+# core edge.
 set slot_width [expr {($core_ux - $edge_margin - $core_lx) / [llength $columns]}]
 set slot_ux [expr {$core_lx + $slot_width}]
 foreach entry $columns {
