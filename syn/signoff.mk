@@ -1,11 +1,12 @@
 # EQUIVALENCE OF THE UNIT NETLISTS
-# NETLIST=routed takes the final netlist of each unit's layout, NETLIST=synth
-# the unit's own synthesis, which is run here first if it is missing or older
-# than the RTL. Either
-# is proved against the unit's RTL, macros at their pins, and the synthesis
-# stages guide the proof where the unit was synthesized with them.
-NETLIST ?= routed
-EQUIV_DIR = $(BUILD_DIR)/equiv/$(VARIANT)/$(NETLIST)
+# Each unit's own synthesized netlist and the final netlist of its layout are
+# proved against the unit's RTL, macros at their pins, and the synthesis
+# stages guide the proof where the unit was synthesized with them. A unit
+# whose synthesis is missing or older than the RTL is synthesized here first.
+# NETLIST=synth or NETLIST=routed proves one of the two only.
+NETLIST ?= both
+EQUIV_KINDS = $(if $(filter both,$(NETLIST)),synth routed,$(NETLIST))
+EQUIV_ROOT = $(BUILD_DIR)/equiv/$(VARIANT)
 ROUTED_NETLIST = $(LAYOUT_DIR)/$(1)/results/asap7/$(1)/base/6_final.v
 
 # The proof is only guided by the stages, so they are written in every unit
@@ -15,25 +16,27 @@ pnr pnr-layout synth-units pnr-equiv: SYNTH_WRITE_STAGES = 1
 .PHONY: pnr-equiv pnr-netlist pnr-netlist-test pnr-netlist-reset
 
 pnr-equiv:
-	@case "$(NETLIST)" in routed|synth) ;; \
-	  *) echo "pnr-equiv: NETLIST must be routed or synth, not $(NETLIST)"; exit 1;; esac
-	@mkdir -p $(EQUIV_DIR); : > $(EQUIV_DIR)/summary.txt; status=0; \
+	@case "$(NETLIST)" in both|routed|synth) ;; \
+	  *) echo "pnr-equiv: NETLIST must be both, routed or synth, not $(NETLIST)"; exit 1;; esac
+	@mkdir -p $(EQUIV_ROOT); summary=$(EQUIV_ROOT)/summary_$(NETLIST).txt; : > $$summary; status=0; \
 	for unit in $(UNITS); do \
-	  if [ "$(NETLIST)" = synth ]; then \
-	    $(call synth_unit_if_stale,$$unit); \
-	  else \
-	    netlist=$(call ROUTED_NETLIST,$$unit); \
-	  fi; \
-	  echo "equivalence of $$unit, $(NETLIST) netlist $$netlist"; start=$$(date +%s); \
-	  $(call equiv_design,$(EQUIV_DIR)/$$unit,$$unit,rtl/jsd_$(VARIANT).f,$$netlist,$(SYNTH_DIR)/units/$$unit/stages) \
-	    || status=1; \
-	  printf "%-10s %-7s %6d s  %s\n" $$unit $(NETLIST) $$(( $$(date +%s) - start )) \
-	    "$$(cat $(EQUIV_DIR)/$$unit/result 2> /dev/null || echo 'not run: no result written')" \
-	    >> $(EQUIV_DIR)/summary.txt; \
+	  for kind in $(EQUIV_KINDS); do \
+	    if [ $$kind = synth ]; then \
+	      $(call synth_unit_if_stale,$$unit); \
+	    else \
+	      netlist=$(call ROUTED_NETLIST,$$unit); \
+	    fi; \
+	    work=$(EQUIV_ROOT)/$$kind/$$unit; \
+	    echo "equivalence of $$unit, $$kind netlist $$netlist"; start=$$(date +%s); \
+	    $(call equiv_design,$$work,$$unit,rtl/jsd_$(VARIANT).f,$$netlist,$(SYNTH_DIR)/units/$$unit/stages) \
+	      || status=1; \
+	    printf "%-10s %-7s %6d s  %s\n" $$unit $$kind $$(( $$(date +%s) - start )) \
+	      "$$(cat $$work/result 2> /dev/null || echo 'not run: no result written')" >> $$summary; \
+	  done; \
 	done; \
-	echo; cat $(EQUIV_DIR)/summary.txt; \
-	if [ $$status -ne 0 ]; then echo "pnr-equiv: some unit is not proved equal to its RTL"; exit 1; fi; \
-	echo "pnr-equiv: every unit proved equal to its RTL"
+	echo; cat $$summary; \
+	if [ $$status -ne 0 ]; then echo "pnr-equiv: some netlist is not proved equal to its RTL"; exit 1; fi; \
+	echo "pnr-equiv: every netlist proved equal to its RTL"
 
 # NETLIST TEST
 # The top is synthesized with one engine. The full build repeats the same
