@@ -311,10 +311,14 @@ full run gave -408.6 ps with 2,746,243 cells.
 Layout results
 --------------
 
-Each unit was laid out alone with ``make pnr UNIT=...`` (``VARIANT=stream``
-for ``jsd_sif``), with 3 cores each and at most two units at a time. Cells are
+Each unit was laid out alone with ``make pnr-layout UNIT=<unit> JOBS=3``,
+the layout step of ``make pnr`` (``VARIANT=stream`` for ``jsd_sif``), with 3
+cores each and at most two units at a time. Every layout in the table was
+made on the RTL of this round and the synthesis script that reads the
+ASAP7 LEF, with the config and macro placement described above. Cells are
 counted after layout without fillers and taps, and macros are counted among
-them. Slacks are in ps, setup and hold at each corner.
+them. Slacks are in ps, setup and hold at each corner, and the skew is that
+of the final clock tree without the clock uncertainty.
 
 .. list-table::
    :header-rows: 1
@@ -326,161 +330,78 @@ them. Slacks are in ps, setup and hold at each corner.
      - Router violations
      - WC setup / hold
      - BC setup / hold
+     - Skew (ps)
      - Time (s)
      - Result
    * - ``jsd_csr``
-     - 9,829 (1)
-     - 21,318
-     - 10,373 of 10,373
+     - 10,278 (1)
+     - 21,623
+     - 10,887 of 10,887
      - 0
-     - 281.6 / 44.5
-     - 393.9 / 24.4
-     - 525
-     - passed
-   * - ``jsd_disp``
-     - 34,797 (0)
-     - 12,047
-     - 37,086 of 37,086
-     - 0
-     - 99.2 / 26.9
-     - 309.3 / 15.5
-     - 501
+     - 285.8 / 45.3
+     - 396.8 / 23.8
+     - 20.8
+     - 232
      - passed
    * - ``jsd_dma``
-     - not reported
-     - 39,744
-     - not all
-     - 1,183
-     - not reported
-     - not reported
-     - 1,379 (to the failure)
-     - failed, router violations and unrouted nets
-   * - ``jsd_eng`` (one of 12)
-     - 188,030 (21)
-     - 116,357
-     - 195,856 of 195,856
+     - 35,694 (10)
+     - 39,728
+     - 37,010 of 37,010
      - 0
-     - 242.8 / 30.2
-     - 360.3 / 9.9
-     - 1,600
+     - 245.4 / 32.8
+     - 369.3 / 7.9
+     - 34.8
+     - 329
      - passed
    * - ``jsd_hbuf``
-     - 26,204 (18)
-     - 117,121
-     - 34,253 of 34,253
+     - 26,916 (18)
+     - 117,174
+     - 34,964 of 34,964
      - 0
-     - 462.9 / 41.8
-     - 1,054.2 / 3.0
-     - 2,235
+     - 698.0 / 46.1
+     - 1,174.6 / 5.9
+     - 37.4
+     - 231
      - passed
    * - ``jsd_qhy``
-     - 82,330 (8)
-     - 63,298
-     - 91,019 of 91,019
+     - 86,416 (8)
+     - 66,145
+     - 95,849 of 95,849
      - 0
-     - 508.3 / 22.8
-     - 1,119.3 / 6.0
-     - 243
+     - 620.6 / 23.6
+     - 1,152.7 / 3.7
+     - 35.5
+     - 587
      - passed
    * - ``jsd_rob``
-     - not reported
-     - 66,914
-     - not reported
-     - 854
-     - not reported
-     - not reported
-     - 2,155 (to the failure)
-     - failed, router violations
-   * - ``jsd_sif`` (stream)
-     - 20,746 (8)
-     - 24,562
-     - 21,555 of 21,555
+     - 87,926 (12)
+     - 69,877
+     - 99,306 of 99,306
      - 0
-     - 313.7 / 42.3
-     - 408.2 / 13.5
-     - 794
+     - 710.5 / 14.9
+     - 1,174.1 / 1.8
+     - 26.9
+     - 517
      - passed
 
-The engine meets the clock in layout although it misses by 183.8 ps in
-synthesis. Its worst path at WC runs from the reset input to
-``o_res_valid``, and its worst path between registers has 250.2 ps of
-slack. The layout's timer already gave +293.2 ps on the synthesized netlist
-after floorplanning, before any repair and without wires, and +352.7 ps on
-the path that synthesis reports worst (``s3_child_recip_r[14]`` to
-``u_slice.s4_prod_r[31]``). The routed design, with extracted wires, keeps
-+242.8 ps. We have not found the cause of the gap between the two timers.
-Until we do, the synthesis figure stands as the engine's known miss.
-
-``jsd_dma`` and ``jsd_rob`` did not route clean, and both fail in the same
-way. The macro placer set their register-file macros side by side with
-channels of 2 to 5 um between them, while these macros have their pins
-along a long side. Nearly all router violations lie in those channels and on
-M4, the macros' pin layer, and 60 to 65 % of them touch the power grid.
-Global routing saw no congestion there (at most 7.8 % use on any layer of
-``jsd_dma``).
-
-- ``jsd_dma`` ended detailed routing with 1,183 violations (587 metal
-  spacing, 52 shorts) and unrouted nets, so the flow stopped. After global
-  routing the flow's own worst setup and hold slacks were 313.5 ps and
-  15.5 ps.
-- ``jsd_rob`` ended with 854 violations (426 metal spacing, 74 shorts) in an
-  area of about 60 by 40 um at the middle of the core. Extraction then
-  refused the shorts, so the final report and its corner slacks were not
-  written. After global routing the flow's own worst slacks were 556.6 ps
-  and 11.1 ps.
-
-We tried ``jsd_dma`` once more with a macro halo of 6 um in place of 2 um,
-as a command-line setting and not in the config. The channels grew to about
-6.6 um and the violations fell to 361, all on and around the one macro
-that sits 4.8 um from the core edge. The same setting on ``jsd_rob`` passed
-(``make pnr UNIT=jsd_rob`` with ``MACRO_PLACE_HALO="6 6"`` added to
-``LAYOUT_TOOL_ARGS``, 965 s):
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Cells (macros)
-     - Die (um²)
-     - Nets routed
-     - Router violations
-     - WC setup / hold
-     - BC setup / hold
-   * - ``jsd_rob``, halo 6 um
-     - 84,705 (12)
-     - 66,914
-     - 96,181 of 96,181
-     - 0
-     - 555.2 / 24.7
-     - 1,142.9 / 1.8
-
-A third try of ``jsd_dma``, with the 6 um halo and a core utilization of
-25 % in place of 30 %, ended with 451 violations, nearly all on M4 beside a
-column of four macros placed against the left core edge. In both failing
-tries of ``jsd_dma`` the violations sit at macros that touch or nearly touch
-the core edge, so the placement of those macros, not the halo alone, is the
-next thing to change.
-
-The config keeps its halo of 2 um, because the wider halo does not yet bring
-``jsd_dma`` through and the units that passed were laid out with 2 um.
+Every unit in the table routed with no violation on its first run with the
+final macro placement. ``jsd_dma`` and ``jsd_rob``, which failed in the
+channels between their register files before, now have three columns each,
+with 38 to 40 um (``jsd_dma``) and 60 um (``jsd_rob``) of cells in front of
+each column of pins.
 
 The times are wall-clock on a shared machine with 8 cores, whose load
-average ranged from about 4 to 87 during these runs, so they compare poorly
-between units. ``jsd_qhy`` ran on a nearly idle machine, ``jsd_hbuf`` and
-``jsd_rob`` under the heaviest load.
+average stayed between about 30 and 40 during these runs, so they compare
+poorly between units.
 
-``jsd_hbuf`` missed hold by 306.8 ps (WC) and 137.5 ps (BC) before the port
-delays took the reference register and the tree got its skew bound. Its
-tree then reached the macros 213 to 518 ps after the clock pin, while most
-registers were clocked at about 500 ps. With the bound the tree spans 311
-to 359 ps, and hold repair closed every path with 3,281 buffers in the clock
-tree step and 1,683 after global routing. Before, it had stopped at its
-limit of about 5,900 buffers.
+``jsd_hbuf`` missed hold by 306.8 ps (WC) and 137.5 ps (BC) in an earlier
+round, before the port delays took the reference register and the tree got
+its skew bound. Its tree then reached the macros 213 to 518 ps after the
+clock pin, while most registers were clocked at about 500 ps.
 
-The layouts above were made from the RTL as it stood before this round's
-timing changes to ``jsd_eng``, ``jsd_csr``, ``jsd_rob``, ``jsd_qhy``,
-``jsd_hbuf`` and the reset copies of ``jsd_top``. Those units have not been
-laid out again since.
+Not yet laid out on the final RTL of this round: ``jsd_eng``, ``jsd_disp``
+and ``jsd_sif``, whose RTL changes of this round had not landed.
+``jsd_qrd`` is laid out by part, in its own subsection.
 
 Equivalence and netlist test results
 ------------------------------------
