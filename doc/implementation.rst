@@ -406,11 +406,13 @@ and ``jsd_sif``, whose RTL changes of this round had not landed.
 Equivalence and netlist test results
 ------------------------------------
 
-Each line is a ``make pnr-equiv`` run (``NETLIST=synth`` for the
-synthesized netlist). Times are wall-clock under a load average of 30 to 70.
-Every proof treats the x of a default branch in the RTL as a don't-care,
-and pairs registers by their function (``mode: replace``), so the RTL may
-start in any state. Both are stated in each result line.
+Each unit's synthesized and routed netlists were proved against its RTL by
+``make pnr-equiv UNIT=<unit>`` (``NETLIST=synth`` or ``NETLIST=routed`` for
+one of them), on the same netlists as the layout table above. The checker
+ran with one thread (``EQUIV_THREADS=1``), and times are wall-clock under
+a load average of 30 to 40. Every proof treats the x of a default branch in
+the RTL as a don't-care, and pairs registers by their function
+(``mode: replace``), so the RTL may start in any state.
 
 .. list-table::
    :header-rows: 1
@@ -419,40 +421,29 @@ start in any state. Both are stated in each result line.
      - Synthesized netlist
      - Routed netlist
    * - ``jsd_csr``
-     - proved, 31 s
-     - proved, 41 to 88 s
-   * - ``jsd_hbuf``
-     - proved, 25 s
-     - proved, 7 to 30 s
+     - proved, 22 s
+     - proved, 27 s
    * - ``jsd_dma``
-     - proved, 116 s
-     - proved, 31 s (a routed netlist of a failed layout)
+     - proved, 91 s
+     - proved, 133 s
+   * - ``jsd_hbuf``
+     - proved, 29 s
+     - proved, 25 s
    * - ``jsd_qhy``
-     - proved, 242 s
-     - proved, 228 s
+     - proved, 315 s
+     - proved, 162 s
    * - ``jsd_rob``
-     - proved, 237 s
-     - not run, no routed netlist
-   * - ``jsd_disp``
-     - proved, 103 s
-     - proved, 20 s
-   * - ``jsd_eng``
-     - proved, 2,120 s
-     - not finished, stopped after 780 s
-   * - ``jsd_qrd``
-     - not proved, budget ran out at 3,611 s
-     - not run, no routed netlist
+     - proved, 146 s
+     - proved, 298 s
 
-``jsd_qrd`` proves in 732 s when it is synthesized with ``SYNTH_PROVABLE=1``,
-which leaves out the rewrites that are hardest to prove, but its worst
-slack alone then drops from +78.5 ps to -104.6 ps. No target sets it.
+``jsd_eng``, ``jsd_disp`` and ``jsd_sif`` have no proof on the final RTL of
+this round (see the layout results). ``jsd_qrd`` is proved by part, in its
+own subsection.
 
-``make pnr-netlist`` passed: the one-engine top (846,503 cells, 190,708
-registers, synthesized in about 1,600 s) ran ``back_to_back`` in 31 s and
-the reset check in 5 to 33 s. ``make pnr UNIT=jsd_csr`` passed end to end.
-The equivalence results and the netlist test were run on the RTL of this
-round before the timing changes were merged, so they too predate those
-changes.
+``make pnr-netlist`` was not run again in this round. Its last run, on the
+RTL before this round's timing changes, passed: the one-engine top (846,503
+cells, 190,708 registers, synthesized in about 1,600 s) ran
+``back_to_back`` in 31 s and the reset check in 5 to 33 s.
 
 Not run
 -------
@@ -465,9 +456,8 @@ Not run
   clock tree came out with 93.1 ps of skew, over the 50 ps bound, which the
   layout tool let pass. An earlier run was stopped in global placement so
   that the smaller units could use its share of the machine.
-- Layout of the units changed in this round's timing work, and the routed
-  equivalence of ``jsd_rob``, ``jsd_eng`` and ``jsd_qrd``.
-- A passing layout of ``jsd_dma``.
+- Layout and equivalence of ``jsd_eng``, ``jsd_disp`` and ``jsd_sif`` on
+  the final RTL of this round.
 - Hold timing in synthesis, which the synthesis tool does not check. Hold is
   only timed in layout.
 - ``make synth VARIANT=stream``.
