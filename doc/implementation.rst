@@ -388,6 +388,16 @@ of the final clock tree without the clock uncertainty.
      - 26.9
      - 517
      - passed
+   * - ``jsd_sif`` (stream)
+     - 20,634 (6)
+     - 27,396
+     - 21,446 of 21,446
+     - 0
+     - 279.0 / 35.5
+     - 388.2 / 14.1
+     - 49.0
+     - 91
+     - passed
 
 Every unit in the table routed with no violation on its first run with the
 final macro placement. ``jsd_dma`` and ``jsd_rob``, which failed in the
@@ -404,16 +414,24 @@ round, before the port delays took the reference register and the tree got
 its skew bound. Its tree then reached the macros 213 to 518 ps after the
 clock pin, while most registers were clocked at about 500 ps.
 
-Not yet laid out on the final RTL of this round: ``jsd_eng``, ``jsd_disp``
-and ``jsd_sif``, whose RTL changes of this round had not landed.
-``jsd_qrd`` is laid out by part, in its own subsection.
+``jsd_sif`` passed with a tree skew of 49.0 ps, 1 ps inside the bound, which
+the clock tree step does not hold with any margin. The same stream netlist
+laid out with the tree built to 40 ps (``CTS_ARGS="-max_skew 40"`` given on
+the command line) came out at 27.8 ps and passed as well. A run on the
+stream RTL before its 64-entry y queue failed the skew check with 51.0 ps
+and nothing else, the only layout of this round that the check failed.
+
+Not laid out on the final RTL of this round: ``jsd_eng`` and ``jsd_disp``,
+whose RTL changes of this round had not landed. ``jsd_qrd`` is laid out by
+part, in its own subsection.
 
 Equivalence and netlist test results
 ------------------------------------
 
 Each unit's synthesized and routed netlists were proved against its RTL by
-``make pnr-equiv UNIT=<unit>`` (``NETLIST=synth`` or ``NETLIST=routed`` for
-one of them), on the same netlists as the layout table above. The checker
+``make pnr-equiv UNIT=<unit>`` (``VARIANT=stream`` for ``jsd_sif``, and
+``NETLIST=synth`` or ``NETLIST=routed`` where one of them was run alone), on
+the same netlists as the layout table above. The checker
 ran with one thread (``EQUIV_THREADS=1``), and times are wall-clock under
 a load average of 30 to 40. Every proof treats the x of a default branch in
 the RTL as a don't-care, and pairs registers by their function
@@ -440,10 +458,13 @@ the RTL as a don't-care, and pairs registers by their function
    * - ``jsd_rob``
      - proved, 146 s
      - proved, 298 s
+   * - ``jsd_sif`` (stream)
+     - proved, 22 s
+     - proved, 23 s
 
-``jsd_eng``, ``jsd_disp`` and ``jsd_sif`` have no proof on the final RTL of
-this round (see the layout results). ``jsd_qrd`` is proved by part, in its
-own subsection.
+``jsd_eng`` and ``jsd_disp`` have no proof on the final RTL of this round
+(see the layout results). ``jsd_qrd`` is proved by part, in its own
+subsection.
 
 ``make pnr-netlist`` (mm) was not run again in this round. Its last run, on
 the RTL before this round's timing changes, passed: the one-engine top
