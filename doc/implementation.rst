@@ -77,8 +77,9 @@ We came to this arrangement in several runs of ``jsd_dma`` and ``jsd_rob``,
 each stopped or failed in detailed routing. Their violations lay almost all
 on M4 at the pins of some columns and not others. Every column that failed
 had an M3 or an M5 track through its pins, though some such columns routed
-clean. The faults were the M4 pads of vias that the router set on the pins,
-which broke spacing to the macro's own M4 obstruction.
+clean. The faults were the M4 pads of vias that the router set on or beside
+the pins, which broke spacing to the macro's own M4 shapes (its pins, power
+pins and obstruction).
 
 - Columns paired back to back, the right column mirrored (MY) with its pins
   facing right, each macro placed by the placer's own snapping. ``jsd_dma``
@@ -101,9 +102,10 @@ or the columns leave less than 10 um to the core edge.
 After the layout checks ``make pnr`` runs two sign-off steps, and fails if
 any unit or step fails:
 
-- ``make pnr-equiv`` proves each unit's routed netlist (the flow's final
-  netlist) equal to the unit's RTL, with the macros compared at their pins.
-  ``NETLIST=synth`` checks the synthesized netlists instead. Only a finished
+- ``make pnr-equiv`` proves each unit's synthesized netlist and its routed
+  netlist (the flow's final netlist) equal to the unit's RTL, with the
+  macros compared at their pins. ``NETLIST=synth`` or ``NETLIST=routed``
+  proves one of the two. Only a finished
   proof counts. A difference, an undecided proof or the wall-clock budget of
   3,600 s fails the unit.
 - ``make pnr-netlist`` synthesizes the top of the build given by
