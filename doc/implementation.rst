@@ -423,9 +423,44 @@ the command line) came out at 27.8 ps and passed as well. A run on the
 stream RTL before its 64-entry y queue failed the skew check with 51.0 ps
 and nothing else, the only layout of this round that the check failed.
 
-Not laid out on the final RTL of this round: ``jsd_eng`` and ``jsd_disp``,
-whose RTL changes of this round had not landed. ``jsd_qrd`` is laid out by
-part, in its own subsection.
+``jsd_eng`` and ``jsd_disp`` have no layout on the final RTL of this round,
+whose changes to them had not landed in time. On the RTL before those
+changes, with the same config and script, both passed with
+``make pnr-layout UNIT=<unit> JOBS=3``. These figures are not results of the
+final RTL:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells (macros)
+     - Die (um²)
+     - Nets routed
+     - Router violations
+     - WC setup / hold
+     - BC setup / hold
+     - Skew (ps)
+     - Time (s)
+   * - ``jsd_disp``
+     - 34,813 (0)
+     - 12,053
+     - 37,102 of 37,102
+     - 0
+     - 106.0 / 25.8
+     - 312.8 / 16.1
+     - 23.5
+     - 228
+   * - ``jsd_eng`` (one of 12)
+     - 186,868 (21)
+     - 116,786
+     - 195,025 of 195,025
+     - 0
+     - 295.4 / 37.9
+     - 396.0 / 12.2
+     - 36.8
+     - 585
+
+``jsd_qrd`` is laid out by part, in its own subsection.
 
 Equivalence and netlist test results
 ------------------------------------
