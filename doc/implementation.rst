@@ -524,8 +524,8 @@ Not run
   clock tree came out with 93.1 ps of skew, over the 50 ps bound, which the
   layout tool let pass. An earlier run was stopped in global placement so
   that the smaller units could use its share of the machine.
-- Layout and equivalence of ``jsd_eng``, ``jsd_disp`` and ``jsd_sif`` on
-  the final RTL of this round.
+- Layout and equivalence of ``jsd_eng`` and ``jsd_disp`` on the final RTL
+  of this round.
 - Hold timing in synthesis, which the synthesis tool does not check. Hold is
   only timed in layout.
 - ``make synth VARIANT=stream``.
