@@ -500,8 +500,9 @@ the RTL as a don't-care, and pairs registers by their function
      - proved, 23 s
 
 ``jsd_eng`` and ``jsd_disp`` have no proof on the final RTL of this round
-(see the layout results). ``jsd_qrd`` is proved by part, in its own
-subsection.
+(see the layout results). On the RTL before their changes, ``jsd_disp``
+proved in 69 s (synthesized) and 32 s (routed). ``jsd_qrd`` is proved by
+part, in its own subsection.
 
 ``make pnr-netlist`` (mm) was not run again in this round. Its last run, on
 the RTL before this round's timing changes, passed: the one-engine top
