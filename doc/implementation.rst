@@ -470,9 +470,9 @@ Each unit's synthesized and routed netlists were proved against its RTL by
 ``NETLIST=synth`` or ``NETLIST=routed`` where one of them was run alone), on
 the same netlists as the layout table above. The checker
 ran with one thread (``EQUIV_THREADS=1``), and times are wall-clock under
-a load average of 30 to 40. Every proof treats the x of a default branch in
-the RTL as a don't-care, and pairs registers by their function
-(``mode: replace``), so the RTL may start in any state.
+a load average of 20 to 40. Every proof in the table treats the x of a
+default branch in the RTL as a don't-care, and pairs registers by their
+function (``mode: replace``), so the RTL may start in any state.
 
 .. list-table::
    :header-rows: 1
@@ -500,9 +500,11 @@ the RTL as a don't-care, and pairs registers by their function
      - proved, 23 s
 
 ``jsd_eng`` and ``jsd_disp`` have no proof on the final RTL of this round
-(see the layout results). On the RTL before their changes, ``jsd_disp``
-proved in 69 s (synthesized) and 32 s (routed). ``jsd_qrd`` is proved by
-part, in its own subsection.
+(see the layout results). On the RTL before their changes, both netlists
+of ``jsd_disp`` proved (69 s synthesized, 32 s routed), and both of
+``jsd_eng`` proved with two threads (438 s and 450 s, run side by side),
+with no x in its RTL to relax. ``jsd_qrd`` is proved by part, in its own
+subsection.
 
 ``make pnr-netlist`` (mm) was not run again in this round. Its last run, on
 the RTL before this round's timing changes, passed: the one-engine top
