@@ -165,6 +165,52 @@ together, as the specification requires. The jobs in flight are abandoned
 without checks, the ring restarts at index 0, and the jobs rung after the
 reset use fresh output regions and are checked in full.
 
+Every reset ends with a read of ``ID`` whose setup phase is sampled at the
+first edge that sees the reset high. A scenario can shorten the first reset
+with ``first_reset EDGES``, which holds the reset input low at exactly that
+many rising edges from time zero (``reset 8`` at the start is low at 9).
+``top_first_reset_short`` and ``stream_first_reset_short`` use one edge and
+run only from a random or an all-ones start (see Start state).
+
+``reset_access`` lets the reset fall while a ring window access is up, which
+is where the reset input and the units' reset copies differ by a cycle. The
+access starts its setup phase 0 to 4 cycles before the cycle of the fall
+(cycle 0) and is kept up to cycle 1 by a requester that has a reset of its
+own, or dropped in cycle 0 or 1 by a requester reset with the block. From
+the interface specification (Reset behaviour) we check:
+
+* The access completes at the first edge that samples the reset low or not
+  at all. PREADY is low from the second edge in reset, as for every reset.
+* A read that completes returns the word it addressed.
+* After the reset, the word reads back as the written value exactly when
+  the write completed, and as its old value otherwise, since the ring is
+  not reset. The old value is written before the jobs of the scenario are
+  rung, so some trials run while the block reads descriptors.
+
+The specification does not say in words what a write that never completed
+does. We read its rule that no transfer is accepted in reset, and its rule
+that a read returns the value before any update made in the cycle with
+PREADY high, as saying that a write takes effect only when it completes.
+
+``top_reset_ring_access`` and ``stream_reset_ring_access`` run 28 trials
+each, 12 of them with the access up in cycles 0 and 1 and 10 with the access
+waiting for PREADY at the edge before the fall (cover points
+``reset_access_held`` and ``reset_access_waiting``). Both fail and are listed
+as known issues. In both builds every write that waits for PREADY when the
+reset falls takes effect although PREADY never rises, whether the requester
+keeps the access up or drops it (7 trials of 28). Writes set up in cycle -1
+or 0 leave the word unchanged, and accesses that complete before the fall
+behave as usual. No assertion fired in the simulator of ``make test``. In
+Verilator (``make coverage TESTS=top_reset_ring_access``, 2 engines)
+``a_apb_setup_stable`` of ``jsd_csr`` fails at the first edge in reset of
+the third trial, a write waiting for PREADY that the requester keeps up, and
+the run stops there.
+A change of ``jsd_csr`` that writes a ring word only while its access phase
+is on the bus made ``top_reset_ring_access`` pass with the same test file in
+both simulators (Verilator with 2 engines), run with that change in place of
+the two ``jsd_csr`` files of this tree. Both tests stay listed as known until
+it is merged.
+
 Start state
 ~~~~~~~~~~~
 
@@ -188,6 +234,16 @@ assertion of a unit would judge that state. The testbench tops turn
 assertions off at time zero and on again once the reset input has been low
 at two edges (``jsd_tb_seq.svh``), and the top's own checks are disabled
 while either the reset input or its copy is low.
+
+A first reset of one edge needs one more edge. The units take that reset at
+the second edge, where their copies already read high again, and a
+``disable iff`` on the copy reads its new value there. The first run of
+``random_top_first_reset_short`` failed on 114 assertions of ``jsd_hbuf``,
+``jsd_qrd``, ``jsd_fifo`` and ``jsd_skid`` at that edge and the next, all
+of them judging the start state, while every check at the ports passed. The
+tops now turn assertions on one edge later when the reset input is already
+high at the second edge, which leaves resets of two edges or more as they
+were.
 
 A failure from such a start is judged by these rules:
 
@@ -284,6 +340,8 @@ test                           checks
                                dispatch 520 of 640
 ``top_llr_accuracy``           LLR accuracy against the floating-point
                                exhaustive max-log reference (see below)
+``top_llr_accuracy_2db``       the same over 0 to 12 dB in 2 dB steps, one
+                               part of ``make top_llr_accuracy_full``
 ``top_result_bus_8x8``         8x8 4096-QAM LLR, budget 8 between jobs of
                                budget 128 that fill all 48 contexts, read
                                latency fixed at 8, so that searches with
@@ -300,6 +358,14 @@ test                           checks
                                and ``abort_mid``
 ``ones_top_<case>``            ``top_smoke_2x2_hard`` and ``top_reset_mid``
                                with every bit of the block started at one
+``random_top_first_reset_*``   a first reset of one cycle from a random start
+                               (``_short_s1`` and ``_short_s2``), then four
+                               jobs of 2x2, 4x4 and mixed orders checked
+                               against the model
+``ones_top_first_reset_*``     the same from all ones (``_short``)
+``top_reset_ring_access``      the reset falls during ring window reads and
+                               writes (see Abort and reset), then jobs
+                               checked against the model
 ``top_rate_r1_4x4_steady``     vector rate at 4x4 16-QAM LLR reuse 1 in steady
                                state, dispatch 400 to 1100 of 1200, at least
                                95% of one matrix per 8 cycles, with the rate of
@@ -372,27 +438,86 @@ of 276 cycles, so the test passes.
 LLR accuracy
 ~~~~~~~~~~~~
 
-``top_llr_accuracy`` measures the LLR accuracy target through the block.
-``dv/gen/llr_sweep.py`` writes one unbounded LLR job for each workload
-(4x4 16-QAM and 3x3 64-QAM) and SNR (0, 3, 6, 9 and 12 dB), with clip 127
-and one LSB equal to 0.5 natural LLR units. It computes the reference of
-every bit by a floating-point exhaustive max-log search over the job's own H
-and y. The testbench runs the jobs with its usual checks against the model
-and logs the write beats, and the script then compares every written LLR
-with its reference.
+``dv/gen/llr_sweep.py`` measures the LLR accuracy target through the block.
+It writes one unbounded LLR job for each workload (4x4 16-QAM and 3x3
+64-QAM) and SNR, with clip 127 and one LSB equal to 0.5 natural LLR units.
+Each job has a number of channels of four subcarriers each. The script
+computes the reference of every bit by a floating-point exhaustive max-log
+search over the job's own H and y. The testbench runs the jobs with its
+usual checks against the model and logs the write beats, and the script then
+compares every written LLR with its reference.
 
 * A bit is compared unless both its output and its reference are at or
   beyond the clip, and it is a hit when it lies within 1 LSB of the
   reference clipped to the same range.
-* The run fails when either workload is below 99%, when any output byte was
-  not written, or when a log line does not parse.
-* Every miss is counted, and the first 40 are listed with workload, SNR,
-  subcarrier and byte.
+* The figures are printed per workload and SNR, with the largest error in
+  LSB, and every miss is listed with workload, SNR, seed, subcarrier, byte,
+  output and reference.
+* A run fails when either workload is below 99% over all its SNRs, when any
+  output byte was not written or differs from the model, or when a log line
+  does not parse.
 
-The list runs one channel of four subcarriers per job, which is 40 vectors
-and 680 bits. ``top_llr_accuracy_large`` runs four channels of four
-subcarriers (160 vectors, 2720 bits) and is not listed. It runs with
-``make top_llr_accuracy_large``.
+===================================  ================  ===========  ========
+run                                  SNRs (dB)         vectors per  in CI
+                                                       workload
+===================================  ================  ===========  ========
+``top_llr_accuracy``                 0, 3, 6, 9, 12    20           yes
+``top_llr_accuracy_2db``             0 to 12, step 2   28           yes
+``make top_llr_accuracy_large``      0, 3, 6, 9, 12    80           no
+``make top_llr_accuracy_full``       0 to 12, step 2   1120         no
+===================================  ================  ===========  ========
+
+The full run is eight parts of the rule ``top_llr_accuracy_part``, each
+with five channels per job (140 vectors per workload) and its own seed (301
+to 308). It runs them side by side, ``JOBS`` at a time, and ``llr_sweep.py
+merge`` then adds up their figures and refuses a repeated seed. A part fails
+the run when its simulation or its check fails. ``LLR_FULL_PARTS``,
+``LLR_FULL_CHANNELS`` and ``LLR_FULL_SEED`` change its size and seeds.
+``top_llr_accuracy_2db`` is the same check at one channel per job, with seed
+51.
+
+Before sizing the full run we timed one part of 280 vectors in the
+simulator: 5 min 11 s on the shared machine at a load average of about 22,
+about 80 s of it in the model and the reference (0.3 s per vector) and the
+rest in the simulator (about 0.8 s per vector, 224,764 cycles). The full
+run then took 37 min 23 s with ``JOBS=2`` at a load average of 26 to 38
+(475 to 629 s per part, 1,942,982 cycles in all), which does not fit the
+ten minutes that CI aims at. CI keeps ``top_llr_accuracy`` and
+``top_llr_accuracy_2db``.
+
+Results of ``make top_llr_accuracy_full JOBS=2`` (2240 vectors). The
+largest error was printed by a later ``llr_sweep.py check`` and ``merge`` of
+the same parts, after the script gained that figure.
+
+==========  ====  ========  ================  ============  ===========
+workload    SNR   vectors   unclipped LLRs    within 1 LSB  largest
+            (dB)                                            error (LSB)
+==========  ====  ========  ================  ============  ===========
+4x4 16-QAM  0     160       2560              100.00%       0.50
+4x4 16-QAM  2     160       2560              100.00%       0.50
+4x4 16-QAM  4     160       2560              100.00%       0.50
+4x4 16-QAM  6     160       2560              100.00%       0.50
+4x4 16-QAM  8     160       2560              100.00%       0.51
+4x4 16-QAM  10    160       2560              100.00%       0.51
+4x4 16-QAM  12    160       2560              100.00%       0.52
+4x4 16-QAM  all   1120      17920             100.00%       0.52
+3x3 64-QAM  0     160       2880              100.00%       0.50
+3x3 64-QAM  2     160       2880              100.00%       0.50
+3x3 64-QAM  4     160       2880              100.00%       0.50
+3x3 64-QAM  6     160       2880              100.00%       0.50
+3x3 64-QAM  8     160       2880              100.00%       0.50
+3x3 64-QAM  10    160       2880              100.00%       0.50
+3x3 64-QAM  12    160       2880              100.00%       0.50
+3x3 64-QAM  all   1120      20160             100.00%       0.50
+==========  ====  ========  ================  ============  ===========
+
+There were no misses. Every bit was compared: no bit had both its output
+and its reference at the clip, although some outputs reached it. The
+largest errors are about half an LSB, the rounding of the output.
+
+``top_llr_accuracy_2db`` put all 448 bits of 4x4 16-QAM and all 504 of
+3x3 64-QAM within 1 LSB, with no misses, at every SNR (``make test
+TESTS=top_llr_accuracy_2db``).
 
 Result-bus contention
 ~~~~~~~~~~~~~~~~~~~~~
@@ -951,6 +1076,10 @@ test                           checks
                                seeds 3 and 5) and ``reset_mid``
 ``ones_stream_<case>``         ``stream_smoke_2x2_hard`` with every bit of
                                the block started at one
+``*_stream_first_reset_*``     ``first_reset_short`` from a random start
+                               (seeds 1 and 2) and from all ones
+``stream_reset_ring_access``   the reset falls during ring window accesses,
+                               as ``top_reset_ring_access``
 =============================  ===============================================
 
 Status
