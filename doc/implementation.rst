@@ -401,8 +401,8 @@ of the final clock tree without the clock uncertainty.
      - 91
      - passed
 
-Every unit in the table routed with no violation on its first run with the
-final macro placement. ``jsd_dma`` and ``jsd_rob``, which failed in the
+Every layout made with the final macro placement routed with no violation,
+on every unit. ``jsd_dma`` and ``jsd_rob``, which failed in the
 channels between their register files before, now have three columns each,
 with 38 to 40 um (``jsd_dma``) and 60 um (``jsd_rob``) of cells in front of
 each column of pins.
@@ -424,7 +424,7 @@ stream RTL before its 64-entry y queue failed the skew check with 51.0 ps
 and nothing else, the only layout of this round that the check failed.
 
 ``jsd_eng`` and ``jsd_disp`` have no layout on the final RTL of this round,
-whose changes to them had not landed in time. On the RTL before those
+because their changes of this round had not landed in time. On the RTL before those
 changes, with the same config and script, both passed with
 ``make pnr-layout UNIT=<unit> JOBS=3``. These figures are not results of the
 final RTL:
