@@ -1,51 +1,67 @@
 # EQUIVALENCE OF THE UNIT NETLISTS
-# NETLIST=routed takes the final netlist of each unit's layout, NETLIST=synth
-# the unit's own synthesis, which is run here first if it is missing or older
-# than the RTL. Either
-# is proved against the unit's RTL, macros at their pins, and the synthesis
-# stages guide the proof where the unit was synthesized with them.
-NETLIST ?= routed
-EQUIV_DIR = $(BUILD_DIR)/equiv/$(VARIANT)/$(NETLIST)
+# Each unit's own synthesized netlist and the final netlist of its layout are
+# proved against the unit's RTL, macros at their pins, and the synthesis
+# stages guide the proof where the unit was synthesized with them. A unit
+# whose synthesis is missing or older than the RTL is synthesized here first.
+# NETLIST=synth or NETLIST=routed proves one of the two only.
+NETLIST ?= both
+EQUIV_KINDS = $(if $(filter both,$(NETLIST)),synth routed,$(NETLIST))
+EQUIV_ROOT = $(BUILD_DIR)/equiv/$(VARIANT)
 ROUTED_NETLIST = $(LAYOUT_DIR)/$(1)/results/asap7/$(1)/base/6_final.v
 
 # The proof is only guided by the stages, so they are written in every unit
 # synthesis that may be checked later.
-pnr synth-units pnr-equiv: SYNTH_WRITE_STAGES = 1
+pnr pnr-layout synth-units pnr-equiv: SYNTH_WRITE_STAGES = 1
 
 .PHONY: pnr-equiv pnr-netlist pnr-netlist-test pnr-netlist-reset
 
 pnr-equiv:
-	@case "$(NETLIST)" in routed|synth) ;; \
-	  *) echo "pnr-equiv: NETLIST must be routed or synth, not $(NETLIST)"; exit 1;; esac
-	@mkdir -p $(EQUIV_DIR); : > $(EQUIV_DIR)/summary.txt; status=0; \
+	@case "$(NETLIST)" in both|routed|synth) ;; \
+	  *) echo "pnr-equiv: NETLIST must be both, routed or synth, not $(NETLIST)"; exit 1;; esac
+	@mkdir -p $(EQUIV_ROOT); summary=$(EQUIV_ROOT)/summary_$(NETLIST).txt; : > $$summary; status=0; \
 	for unit in $(UNITS); do \
-	  if [ "$(NETLIST)" = synth ]; then \
-	    $(call synth_unit_if_stale,$$unit); \
-	  else \
-	    netlist=$(call ROUTED_NETLIST,$$unit); \
-	  fi; \
-	  echo "equivalence of $$unit, $(NETLIST) netlist $$netlist"; start=$$(date +%s); \
-	  $(call equiv_design,$(EQUIV_DIR)/$$unit,$$unit,rtl/jsd_$(VARIANT).f,$$netlist,$(SYNTH_DIR)/units/$$unit/stages) \
-	    || status=1; \
-	  printf "%-10s %-7s %6d s  %s\n" $$unit $(NETLIST) $$(( $$(date +%s) - start )) \
-	    "$$(cat $(EQUIV_DIR)/$$unit/result 2> /dev/null || echo 'not run: no result written')" \
-	    >> $(EQUIV_DIR)/summary.txt; \
+	  for kind in $(EQUIV_KINDS); do \
+	    if [ $$kind = synth ]; then \
+	      $(call synth_unit_if_stale,$$unit); \
+	    else \
+	      netlist=$(call ROUTED_NETLIST,$$unit); \
+	    fi; \
+	    work=$(EQUIV_ROOT)/$$kind/$$unit; \
+	    echo "equivalence of $$unit, $$kind netlist $$netlist"; start=$$(date +%s); \
+	    $(call equiv_design,$$work,$$unit,rtl/jsd_$(VARIANT).f,$$netlist,$(SYNTH_DIR)/units/$$unit/stages) \
+	      || status=1; \
+	    printf "%-10s %-7s %6d s  %s\n" $$unit $$kind $$(( $$(date +%s) - start )) \
+	      "$$(cat $$work/result 2> /dev/null || echo 'not run: no result written')" >> $$summary; \
+	  done; \
 	done; \
-	echo; cat $(EQUIV_DIR)/summary.txt; \
-	if [ $$status -ne 0 ]; then echo "pnr-equiv: some unit is not proved equal to its RTL"; exit 1; fi; \
-	echo "pnr-equiv: every unit proved equal to its RTL"
+	echo; cat $$summary; \
+	if [ $$status -ne 0 ]; then echo "pnr-equiv: some netlist is not proved equal to its RTL"; exit 1; fi; \
+	echo "pnr-equiv: every netlist proved equal to its RTL"
 
 # NETLIST TEST
 # The top is synthesized with one engine. The full build repeats the same
 # engine twelve times at about 2.7 million cells, which is more than the
 # simulator can run at gate level in a useful time, and each engine netlist
 # is proved equal to its RTL by pnr-equiv. Everything else is at full size.
+# Each build runs one of its own top-level scenarios, and the reset check of
+# its own ports.
 NETLIST_ENGINES := 1
 NETLIST_SYNTH_DIR = $(SYNTH_DIR)/netlist_top
 NETLIST_DIR = $(BUILD_DIR)/$(VARIANT)/netlist
-NETLIST_SCENARIO := $(DV_CASES)/back_to_back.scn
-NETLIST_TB_SOURCES = $(DV_TB_COMMON) $(DV_TB)/jsd_tb_top.sv
 NETLIST_SOURCES = rtl/pkg/jsd_pkg.sv $(NETLIST_DIR)/jsd_top.v -f $(MACRO_MODELS)
+NETLIST_SCENARIO := $(DV_CASES)/back_to_back.scn
+
+ifeq ($(VARIANT),stream)
+NETLIST_GEN_OPTIONS := --build stream
+NETLIST_TB_TOP := jsd_tb_stream_top
+NETLIST_TB_SOURCES = $(DV_STREAM_TB_COMMON) $(DV_TB)/jsd_tb_stream_top.sv
+NETLIST_RESET_TB := jsd_netlist_stream_reset_tb
+else
+NETLIST_GEN_OPTIONS :=
+NETLIST_TB_TOP := jsd_tb_top
+NETLIST_TB_SOURCES = $(DV_TB_COMMON) $(DV_TB)/jsd_tb_top.sv
+NETLIST_RESET_TB := jsd_netlist_reset_tb
+endif
 
 # A simulation passes only if it exits with 0 and prints TEST PASSED.
 # $(1) name, $(2) command, $(3) log
@@ -61,15 +77,14 @@ pnr-netlist:
 	@status=0; \
 	$(MAKE) --no-print-directory pnr-netlist-test || status=1; \
 	$(MAKE) --no-print-directory pnr-netlist-reset || status=1; \
-	if [ $$status -ne 0 ]; then echo "pnr-netlist: failed"; exit 1; fi; \
-	echo "pnr-netlist: passed"
+	if [ $$status -ne 0 ]; then echo "pnr-netlist $(VARIANT): failed"; exit 1; fi; \
+	echo "pnr-netlist $(VARIANT): passed"
 
 # The engine keeps its ports, so that the testbench's engine monitors bind to
 # it as they do in the RTL.
 $(NETLIST_SYNTH_DIR)/jsd_top.v: SYNTH_KEEP_PORTS = jsd_eng
 $(NETLIST_SYNTH_DIR)/jsd_top.v: $(SYNTH_INPUTS)
-	@test "$(VARIANT)" = mm || { echo "pnr-netlist: not run, the netlist test has a testbench for the mm build only"; exit 1; }
-	@echo "synthesis of jsd_top with $(NETLIST_ENGINES) engine"
+	@echo "synthesis of the $(VARIANT) jsd_top with $(NETLIST_ENGINES) engine"
 	@rm -rf $(NETLIST_SYNTH_DIR); start=$$(date +%s); \
 	$(call synth_design,jsd_top,rtl/jsd_$(VARIANT).f,$(SYNTH_SDC),$(NETLIST_SYNTH_DIR),,3,ENGINES=$(NETLIST_ENGINES)); \
 	echo "synthesis of jsd_top took $$(( $$(date +%s) - start )) s"; \
@@ -89,13 +104,13 @@ $(NETLIST_DIR)/jsd_top.v: $(NETLIST_SYNTH_DIR)/jsd_top.v
 
 # One top-level test on the netlist, with results checked against the model
 pnr-netlist-test: $(NETLIST_DIR)/jsd_top.v
-	@$(DV_GEN) $(NETLIST_SCENARIO) --seed $(SEED) -o $(NETLIST_DIR)/test.tst
-	@$(call netlist_run,pnr-netlist test $(notdir $(basename $(NETLIST_SCENARIO))),\
-	  $(call sim_netlist,jsd_tb_top,ENGINES=$(NETLIST_ENGINES) TEST_FILE=\"$(NETLIST_DIR)/test.tst\",$(NETLIST_SOURCES) $(NETLIST_TB_SOURCES),$(SEED)),\
+	@$(DV_GEN) $(NETLIST_SCENARIO) $(NETLIST_GEN_OPTIONS) --seed $(SEED) -o $(NETLIST_DIR)/test.tst
+	@$(call netlist_run,pnr-netlist $(VARIANT) test $(notdir $(basename $(NETLIST_SCENARIO))),\
+	  $(call sim_netlist,$(NETLIST_TB_TOP),ENGINES=$(NETLIST_ENGINES) TEST_FILE=\"$(NETLIST_DIR)/test.tst\",$(NETLIST_SOURCES) $(NETLIST_TB_SOURCES),$(SEED)),\
 	  $(NETLIST_DIR)/test.log)
 
 # Reset from an unknown start, with every control output checked
 pnr-netlist-reset: $(NETLIST_DIR)/jsd_top.v
-	@$(call netlist_run,pnr-netlist reset,\
-	  $(call sim_netlist,jsd_netlist_reset_tb,ENGINES=$(NETLIST_ENGINES),$(NETLIST_SOURCES) dv/netlist/jsd_netlist_reset_tb.sv,$(SEED)),\
+	@$(call netlist_run,pnr-netlist $(VARIANT) reset,\
+	  $(call sim_netlist,$(NETLIST_RESET_TB),ENGINES=$(NETLIST_ENGINES),$(NETLIST_SOURCES) dv/netlist/$(NETLIST_RESET_TB).sv,$(SEED)),\
 	  $(NETLIST_DIR)/reset.log)

@@ -53,7 +53,8 @@ COVERAGE_CCACHE ?= $(shell command -v ccache)
 sim_coverage = $(PYTHON) -B dv/cov/cov_run.py --builds $(COV_BUILD_DIR) \
 	--build-command "$(COVERAGE_BUILD)" --build-jobs $(COV_BUILD_JOBS) \
 	--top-build-jobs $(COV_TOP_BUILD_JOBS) \
-	--default-param jsd_tb_top:ENGINES=$(COV_ENGINES) --top $(1) $(addprefix --param ,$(2)) \
+	--default-param jsd_tb_top:ENGINES=$(COV_ENGINES) \
+	--default-param jsd_tb_stream_top:ENGINES=$(COV_STREAM_ENGINES) --top $(1) $(addprefix --param ,$(2)) \
 	--work $(4) --seed $(5) --rand-reset $(sim_start_verilator) -- $(3)
 
 sim_run = $(if $(filter coverage,$(SIM)),$(sim_coverage),$(if $(filter verilator,$(SIM)),$(sim_verilator),$(sim_poppy)))
@@ -127,7 +128,7 @@ LAYOUT_EXE ?= $(shell command -v laypnr)
 # SDC), which stands for the whole tree only where its skew is small. The
 # default bound is a tenth of the period, and a unit with macros came out with
 # 300 ps, so the tree is held to 50 ps.
-LAYOUT_TOOL_ARGS = CTS_ARGS="-max_skew 50"
+LAYOUT_TOOL_ARGS = CTS_ARGS="-max_skew $(LAYOUT_MAX_SKEW)"
 
 TOOL_VERSIONS = $(VERILATOR) --version; $(SLANG) --version; $(GATESYN) --version; \
 	$(POPPY) --version; laypnr --version; eqcheck --version
