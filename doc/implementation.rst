@@ -477,8 +477,8 @@ view. We chose parts because the whole unit, at 566,912 cells after global
 routing, had not finished in its earlier run, while a step of 148,814 cells
 took 13 minutes.
 
-The first try used the config as it is. Step 0 ended detailed routing with
-548 violations, all on M4, V4 and M5 at the pin edges of its
+The first try used the config as it was then. Step 0 ended detailed
+routing with 548 violations, all on M4, V4 and M5 at the pin edges of its
 ``fakeregfile_128x64`` macros, 120 of them shorts, so extraction refused
 the layout. After global routing its worst setup slack was -186.8 ps, on
 the path from ``i_next_free_cols`` through the choice of the next matrix to
@@ -487,7 +487,16 @@ leaves between an input and an output. That path was moved behind a
 register in the RTL (see "Sorted QR (jsd_qrd)", section "Stage timing"),
 and every part was laid out again with a 6 um macro halo given on the
 command line (``QRD_LAYOUT_ARGS='MACRO_PLACE_HALO="6 6"'``), as in the
-``jsd_rob`` trial. Each part ran with 3 cores under a load average of about 40.
+``jsd_rob`` trial. The loader passed, and every step failed in detailed
+routing (step 0 with 1,296 violations, step 1 with 756, step 2 with 339
+and step 3 with 322), on M4 at the pin edges of some of its
+``fakeregfile_128x64`` macros, while setup and hold were met after global
+routing.
+
+The parts were then laid out a third time with the config's own macro
+placement (``syn/layout/place_macros.tcl``, columns off the core edge with
+the pins clear of M3 and M5 tracks) and its 2 um halo, with no setting of
+our own, 3 cores each. These are the results, from ``make qrd-pnr``:
 
 .. list-table::
    :header-rows: 1
@@ -495,98 +504,84 @@ command line (``QRD_LAYOUT_ARGS='MACRO_PLACE_HALO="6 6"'``), as in the
    * - Part
      - Cells (macros)
      - Die (um²)
+     - Nets routed
      - Router violations
-     - Setup / hold after global routing (WC)
-     - Final WC setup / hold
-     - Final BC setup / hold
+     - WC setup / hold
+     - BC setup / hold
+     - Clock skew (ps)
      - Time (s)
      - Result
    * - ``jsd_qrd_load``
      - 35,225 (0)
      - 12,939
+     - 36,911 of 36,911
      - 0
-     - +240.9 / +11.8
      - +254.7 / +28.6
      - +414.6 / +12.8
-     - 229
-     - passed, 36,911 of 36,911 nets routed
-   * - step 3
-     - 40,210 (5), synthesized
-     - 43,796
-     - 322
-     - +321.1 / +11.8
-     - not reported
-     - not reported
-     - 211
-     - failed, router violations
-   * - step 2
-     - 84,729 (9), synthesized
-     - 77,752
-     - 339
-     - +220.0 / +10.8
-     - not reported
-     - not reported
-     - 343
-     - failed, router violations
-   * - step 1
-     - 111,049 (22), synthesized
-     - 101,106
-     - 756
-     - +252.1 / +11.9
-     - not reported
-     - not reported
-     - 687
-     - failed, router violations
+     - 24.4
+     - 141
+     - passed
    * - step 0
-     - 148,814 (29), synthesized
+     - 159,924 (29)
      - 129,514
-     - 1,296
-     - +202.4 / +10.9
-     - not reported
-     - not reported
-     - 691
-     - failed, router violations
+     - 191,957 of 191,957
+     - 0
+     - +186.5 / +29.7
+     - +936.7 / +6.2
+     - 29.5
+     - 310
+     - passed
+   * - step 1
+     - 119,960 (22)
+     - 101,106
+     - 143,558 of 143,558
+     - 0
+     - +239.1 / +31.7
+     - +943.6 / +1.2
+     - 35.2
+     - 159
+     - passed
+   * - step 2
+     - 90,026 (9)
+     - 77,752
+     - 104,777 of 104,777
+     - 0
+     - +216.0 / +30.2
+     - +932.0 / +9.2
+     - 31.1
+     - 139
+     - passed
+   * - step 3
+     - 42,826 (5)
+     - 43,796
+     - 49,211 of 49,211
+     - 0
+     - +317.6 / +36.7
+     - +975.1 / +11.4
+     - 53.8
+     - 100
+     - failed, clock skew over 50 ps
 
-Cells of a failed part are those of its synthesis, because the flow's final
-report, which counts them, stops where extraction refuses the shorts. Its
-corner slacks after routing are not reported for the same reason, and the
-slacks after global routing are the flow's own at WC.
-
-With the 6 um halo step 0 ended worse than in the first try, which had
-548 violations after 788 s with the 2 um halo (on the RTL before the
-reservation register). The smaller steps were laid out with the 6 um halo
-only.
-
-Only routing fails. Every step meets setup and hold after global routing,
-and the violations sit on M4 at the pin edges of some of the
-``fakeregfile_128x64`` macros, where the macro's own M4 supply pins end
-0.048 um inside the edge that holds its signal pins. Other macros of the
-same layouts route clean. In step 3 the failing macros form a column
-against the left core edge, as in ``jsd_dma``. In step 2 the one failing
-macro stands 30 um from the edge, with its pins facing a neighbour 12.7 um
-away, and in step 0 about seven macros fail, in two columns near the left
-edge. After the two tries we stopped, and the placement of these macros is
-left to the config (see the known issues).
+Step 3 routes clean and meets timing at both corners, but its clock tree
+skews 53.8 ps, over the 50 ps bound, though the clock tree step was given
+that bound. Its worst pair is a register at 227.8 ps against the write
+clock pin of a buffer macro at 166.9 ps. The skew is a matter of the
+clock tree settings, not of the RTL, and is left with the config.
 
 To read the unit's own paths we also ran the whole unit, from its flat
-netlist of ``make synth-units UNIT=jsd_qrd``, through the same config and
-SDC to global routing (the flow's ``grt`` target, 17 minutes with 3 cores).
-It had 575,620 instances (145 macros) on a die of 424,781 um², and met
-setup by 176.7 ps (``i_rst_n`` to ``o_qout_valid``, 316.9 ps between
-registers, in the loader's norm sum) and hold by 10.2 ps at WC, against
--462.3 ps in the earlier run. Between the two runs the RTL got its border
-registers and the synthesis began to read the LEFs, and we have not
-measured which of the two closed the gap. The whole unit was not taken to
-detailed routing, where every part with these macros failed. Its clock tree spans 44.5 ps between the two pins of its worst
-pair, which the flow's ``setup skew`` line gives as 89.6 ps, read the same
-way as below. The 93.1 ps of the earlier run may come from that line too,
-which we have not checked.
-
-The clock tree of each part kept within the 50 ps bound, with 28.6 to
-41.4 ps between the latest and earliest clock pin of its worst pair after
-clock tree synthesis. The ``setup skew`` line of the same report reads 72.7
-to 83.0 ps, because it adds the 50 ps setup uncertainty, less the
-reconvergence pessimism.
+netlist of ``make synth-units UNIT=jsd_qrd``, to global routing (the flow's
+``grt`` target, 17 minutes with 3 cores), with the SDC and the config as it
+was before its macro placement script. It had 575,620 instances (145
+macros) on a die of 424,781 um², and met setup by 176.7 ps (``i_rst_n`` to
+``o_qout_valid``, and 316.9 ps between registers, in the loader's norm sum)
+and hold by 10.2 ps at WC, against -462.3 ps in the earlier run. Between
+the two runs the RTL got its border registers and the synthesis began to
+read the LEFs, and we have not measured which of the two closed the gap.
+The whole unit was not taken further. Its clock tree spanned 44.5 ps
+between the two pins of its worst pair, which the flow's ``setup skew``
+line gives as 89.6 ps because it adds the 50 ps setup uncertainty, less the
+reconvergence pessimism. The 93.1 ps of the earlier run may have been read
+from that line too, which we have not checked.
 
 Equivalence and netlist test results
 ------------------------------------
@@ -666,25 +661,27 @@ about 40.
      - Routed netlist
    * - ``jsd_qrd_load``
      - proved, 59 s, x as don't-care
-     - proved, 109 s, x as don't-care
+     - proved, 24 s, x as don't-care
    * - step 0
      - proved, 373 s
-     - proved, 142 s (a failed layout)
+     - proved, 126 s
    * - step 1
      - proved, 269 s
-     - proved, 332 s (a failed layout)
+     - proved, 159 s
    * - step 2
      - proved, 226 s
-     - proved, 240 s (a failed layout)
+     - proved, 66 s
    * - step 3
      - proved, 82 s
-     - proved, 123 s (a failed layout)
+     - proved, 25 s
    * - top, with the loader and steps as boxes
      - proved, 133 s, x as don't-care
      - not laid out
 
-The routed netlists of the steps come from layouts that failed in detailed
-routing, so they prove the netlist that the flow wrote, not a clean layout.
+The routed netlists are those of the third layouts in the table of "Sorted
+QR layout by part". The routed netlists of the second, failed layouts were
+proved as well (the loader in 109 s, step 0 in 142 s, step 1 in 332 s,
+step 2 in 240 s and step 3 in 123 s).
 
 Not run
 -------
