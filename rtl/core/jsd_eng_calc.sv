@@ -11,32 +11,21 @@ module jsd_eng_calc
     input logic i_clk,
     input logic i_rst_n,
 
+    // S1
+    input logic [CTX_W-1:0] i_s1_ctx,
+    input logic [LEVEL_W-1:0] i_s1_level,
+    input logic [LEVEL_W-1:0] i_s1_child,
+    input logic i_s1_top,  // level nt reads ybar
+    input logic [1:0][2*DIGITS-1:0] i_s1_digits,  // [1] in-phase, signs over magnitudes 3
+    input logic [NT_MAX-1:0][R_W-1:0] i_s1_diag,  // per level
+    input logic [NT_MAX-1:0][METRIC_W-1:0] i_s1_shift,  // c L per level
+
     // S2
     input logic i_s2_valid,  // a turn with a child level
     input logic i_s2_root,
     input logic [LEVEL_W-1:0] i_s2_child,
-    input logic [1:0][NT_MAX-1:0] i_s2_stack_gate,  // rows read from the stack, [1] real
-    input logic [1:0][NUM_CTX-1:0][NT_MAX-1:0] i_s2_ybar_gate,  // rows read from ybar, per context
-    input logic [1:0][NT_MAX-1:0] i_s2_level_gate,  // the row of the level
-    input logic [NT_MAX-1:0] i_s2_child_gate,  // the row of the child
-    input logic [1:0][DIGITS-1:0] i_s2_neg,  // [1] in-phase, digit below 0
-    input logic [1:0][DIGITS-1:0] i_s2_neg3,  // copy for the terms of magnitude 3
-    input logic [1:0][DIGITS-1:0] i_s2_three,  // digit of magnitude 3
-    input logic [1:0][DIGITS-1:0] i_s2_minus_neg,  // copies for 8 - e
-    input logic [1:0][DIGITS-1:0] i_s2_minus_neg3,
-    input logic [1:0][DIGITS-1:0] i_s2_minus_three,
-    input logic [NT_MAX-1:0][1:0][DIGITS-1:0] i_s2_row_neg,  // copies per row of R
-    input logic [NT_MAX-1:0][1:0][DIGITS-1:0] i_s2_row_three,
-    input logic [1:0][1:0][1:0][DIGITS-1:0] i_s2_u_neg,  // copies for the child u, [1] times Re R
-    input logic [1:0][1:0][1:0][DIGITS-1:0] i_s2_u_neg3,  // [part][half][dimension]
-    input logic [1:0][1:0][1:0][DIGITS-1:0] i_s2_u_three,
-    input jsd_rval_t [1:0][WORD_ROWS-1:0] i_s2_word,  // R word of the level, [odd column][row]
-    input logic [1:0][1:0][WORD_ROWS-1:0] i_s2_word_gate,  // the child's element, [1] real
-    input logic [R_W-1:0] i_s2_diag,
-    input logic [R_W-1:0] i_s2_minus_diag,  // copy for 8 - e
-    input logic [METRIC_W-1:0] i_s2_child_shift,  // c L of the child
     input logic [R_W-1:0] i_s2_child_diag,
-    input jsd_rval_t [NT_MAX-1:0] i_s2_column,  // R[l][k] above the diagonal
+    input jsd_rval_t [1:0][WORD_ROWS-1:0] i_s2_word,  // R word of the level, [odd column][row]
     input jsd_yval_t [NUM_CTX-1:0][NT_MAX-1:0] i_s2_ybar,
     input logic [STACK_W-1:0] i_s2_stack,
 
@@ -54,9 +43,31 @@ module jsd_eng_calc
   typedef logic signed [WIDE_W-1:0] wide_t;
   typedef logic [NT_MAX-1:0][1:0][PSUM_W-1:0] psums_t;
   typedef logic [1:0][DIGITS-1:0] digits_t;
-  typedef logic [1:0][DIGITS-1:0] halves_t;  // [1] for the upper bits of a factor
+  localparam int unsigned SECTIONS = 3;  // parts of a factor with their own sign copies
+  localparam int unsigned SECTION_W = R_W / SECTIONS;
 
-  localparam int unsigned LOW_W = R_W / 2;
+  typedef logic [SECTIONS-1:0][DIGITS-1:0] sections_t;  // [0] for the lowest bits of a factor
+
+  // Each digit of each section, spread over the bits of that section
+  function automatic logic [DIGITS-1:0][R_W-1:0] spread(sections_t x);
+    logic [DIGITS-1:0][R_W-1:0] bits;
+    for (int unsigned j = 0; j < DIGITS; j++) begin
+      for (int unsigned i = 0; i < R_W; i++) begin
+        bits[j][i] = x[i/SECTION_W][j];
+      end
+    end
+    return bits;
+  endfunction
+
+  // The copies of one dimension, by section
+  function automatic sections_t sections(logic [SECTIONS-1:0][1:0][DIGITS-1:0] copies,
+                                         int unsigned d);
+    sections_t out;
+    for (int unsigned section = 0; section < SECTIONS; section++) begin
+      out[section] = copies[section][d];
+    end
+    return out;
+  endfunction
 
   // v x for a level value x = sum of d_j 4^j with d_j in {-3, -1, 1, 3}.
   // Each digit adds +-v and, for magnitude 3, +-2v. A negative term is v
@@ -64,19 +75,24 @@ module jsd_eng_calc
   // done at the width of v, so a sign never reaches the extended bits, and
   // the ones fill one narrow operand. The products of a sum thus stay in
   // its one adder tree. The signs of the 2v terms come from a copy of their
-  // own, and each half of v takes its signs from its own copy.
-  function automatic wide_t times_level(logic signed [R_W-1:0] v, halves_t neg, halves_t neg3,
-                                        halves_t three);
-    logic signed [R_W-1:0] once;
-    logic signed [R_W-1:0] twice;
-    wide_t                 sum;
-    wide_t                 ones;
-    sum  = '0;
+  // own, and each section of v takes its signs from its own copy.
+  function automatic wide_t times_level(logic signed [R_W-1:0] v, sections_t neg, sections_t neg3,
+                                        sections_t three);
+    logic signed [   R_W-1:0]          once;
+    logic signed [   R_W-1:0]          twice;
+    logic        [DIGITS-1:0][R_W-1:0] neg_bits;
+    logic        [DIGITS-1:0][R_W-1:0] neg3_bits;
+    logic        [DIGITS-1:0][R_W-1:0] three_bits;
+    wide_t                             sum;
+    wide_t                             ones;
+    neg_bits = spread(neg);
+    neg3_bits = spread(neg3);
+    three_bits = spread(three);
+    sum = '0;
     ones = '0;
     for (int unsigned j = 0; j < DIGITS; j++) begin
-      once = v ^ {{(R_W - LOW_W) {neg[1][j]}}, {LOW_W{neg[0][j]}}};
-      twice = (v ^ {{(R_W - LOW_W) {neg3[1][j]}}, {LOW_W{neg3[0][j]}}})
-          & {{(R_W - LOW_W) {three[1][j]}}, {LOW_W{three[0][j]}}};
+      once = v ^ neg_bits[j];
+      twice = (v ^ neg3_bits[j]) & three_bits[j];
       sum = sum + (wide_t'(once) <<< (2 * j)) + (wide_t'(twice) <<< (2 * j + 1));
       ones  = ones | (wide_t'(neg[0][j]) << (2 * j))
             | (wide_t'(neg3[0][j] && three[0][j]) << (2 * j + 1));
@@ -139,6 +155,88 @@ module jsd_eng_calc
     return full_add(e[0], e[1], e[2]);
   endfunction
 
+  // S2 COPIES AND GATES
+  logic [1:0][DIGITS-1:0] s2_neg_r;  // [1] in-phase, digit below 0
+  logic [1:0][DIGITS-1:0] s2_three_r;  // digit of magnitude 3
+  // Each row of R has its own copy of the digits, gated by the row's use
+  // so that synthesis keeps the copies apart, which splits the fan-out of
+  // the digit selects. The residual 8 - e and both products of the child u
+  // have copies of their own, and the gates of the level row one per
+  // component. These copies must not be joined again.
+  logic [NT_MAX-1:0][1:0][DIGITS-1:0] s2_row_neg_r;
+  logic [NT_MAX-1:0][1:0][DIGITS-1:0] s2_row_three_r;
+  (* keep *) logic [1:0][DIGITS-1:0] s2_neg3_r;  // signs of the terms of magnitude 3
+  (* keep *) logic [SECTIONS-1:0][1:0][DIGITS-1:0] s2_minus_neg_r;  // [section][dimension]
+  (* keep *) logic [SECTIONS-1:0][1:0][DIGITS-1:0] s2_minus_neg3_r;
+  (* keep *) logic [SECTIONS-1:0][1:0][DIGITS-1:0] s2_minus_three_r;
+  (* keep *) logic [1:0][SECTIONS-1:0][1:0][DIGITS-1:0] s2_u_neg_r;  // [1] times Re R, [section][dimension]
+  (* keep *) logic [1:0][SECTIONS-1:0][1:0][DIGITS-1:0] s2_u_neg3_r;
+  (* keep *) logic [1:0][SECTIONS-1:0][1:0][DIGITS-1:0] s2_u_three_r;
+  logic [R_W-1:0] s2_diag_r;
+  (* keep *) logic [R_W-1:0] s2_minus_diag_r;
+  logic [METRIC_W-1:0] s2_child_shift_r;
+  (* keep *) logic [1:0][NT_MAX-1:0] s2_stack_gate_r;  // [1] real
+  (* keep *) logic [1:0][NUM_CTX-1:0][NT_MAX-1:0] s2_ybar_gate_r;
+  (* keep *) logic [1:0][NT_MAX-1:0] s2_level_gate_r;
+  logic [NT_MAX-1:0] s2_child_gate_r;
+  // The word half of the level has a select copy per row and component,
+  // and the child's element of the word a gate per position.
+  (* keep *) logic [WORD_ROWS-1:0][1:0] s2_half_r;
+  (* keep *) logic [1:0][1:0][WORD_ROWS-1:0] s2_word_gate_r;  // [1] real
+
+  always_ff @(posedge i_clk) begin
+    for (int unsigned d = 0; d < 2; d++) begin
+      {s2_neg_r[d], s2_three_r[d]} <= i_s1_digits[d];
+      s2_neg3_r[d] <= i_s1_digits[d][2*DIGITS-1-:DIGITS];
+      for (int unsigned section = 0; section < SECTIONS; section++) begin
+        {s2_minus_neg_r[section][d], s2_minus_three_r[section][d]} <= i_s1_digits[d];
+        s2_minus_neg3_r[section][d] <= i_s1_digits[d][2*DIGITS-1-:DIGITS];
+      end
+      for (int unsigned part = 0; part < 2; part++) begin
+        for (int unsigned section = 0; section < SECTIONS; section++) begin
+          s2_u_three_r[part][section][d] <= i_s1_digits[d][DIGITS-1:0];
+          s2_u_neg_r[part][section][d]   <= i_s1_digits[d][2*DIGITS-1-:DIGITS];
+          s2_u_neg3_r[part][section][d]  <= i_s1_digits[d][2*DIGITS-1-:DIGITS];
+        end
+      end
+      for (int unsigned l = 0; l < NT_MAX; l++) begin
+        {s2_row_neg_r[l][d], s2_row_three_r[l][d]} <= LEVEL_W'(l) < i_s1_level ? i_s1_digits[d] : '0;
+      end
+    end
+    s2_diag_r        <= i_s1_diag[i_s1_level];
+    s2_minus_diag_r  <= i_s1_diag[i_s1_level];
+    s2_child_shift_r <= i_s1_shift[i_s1_child];
+    for (int unsigned l = 0; l < NT_MAX; l++) begin
+      for (int unsigned d = 0; d < 2; d++) begin
+        s2_stack_gate_r[d][l] <= !i_s1_top && LEVEL_W'(l) <= i_s1_level;
+        for (int unsigned c = 0; c < NUM_CTX; c++) begin
+          s2_ybar_gate_r[d][c][l] <= i_s1_top && i_s1_ctx == CTX_W'(c) && LEVEL_W'(l) <= i_s1_level;
+        end
+        s2_level_gate_r[d][l] <= LEVEL_W'(l) == i_s1_level;
+      end
+      s2_child_gate_r[l] <= LEVEL_W'(l) == i_s1_child;
+    end
+    s2_half_r <= {WORD_ROWS * 2{i_s1_level[0]}};
+    for (int unsigned d = 0; d < 2; d++) begin
+      for (int unsigned h = 0; h < 2; h++) begin
+        for (int unsigned row = 0; row < WORD_ROWS; row++) begin
+          s2_word_gate_r[d][h][row] <= LEVEL_W'(row) == i_s1_child && i_s1_level[0] == 1'(h);
+        end
+      end
+    end
+  end
+
+  // Rows at and below the level's own row are zero in its R word.
+  jsd_rval_t [NT_MAX-1:0] s2_column;
+
+  always_comb begin
+    s2_column = '0;
+    for (int unsigned row = 0; row < WORD_ROWS; row++) begin
+      s2_column[row].re = s2_half_r[row][1] ? i_s2_word[1][row].re : i_s2_word[0][row].re;
+      s2_column[row].im = s2_half_r[row][0] ? i_s2_word[1][row].im : i_s2_word[0][row].im;
+    end
+  end
+
   // S2: RESIDUALS, CHILD PARTIAL SUMS AND CHILD U
   psums_t                          s2_psum;
   logic   [       1:0][WIDE_W-1:0] s2_plus;  // e + 8
@@ -148,21 +246,27 @@ module jsd_eng_calc
   logic   [       1:0][WIDE_W-1:0] s2_child_u;
 
   always_comb begin
-    digits_t                                      flip;  // negated level values
-    digits_t                                      flip3;
-    logic      [1:0][       1:0][1:0][DIGITS-1:0] u_flip;
-    logic      [1:0][       1:0][1:0][DIGITS-1:0] u_flip3;
-    wide_t                                        b;
-    wide_t                                        residual;
-    wide_t                                        plus;  // e + 8
-    wide_t                                        minus;  // 8 - e
-    jsd_rval_t                                    r_child;
-    logic      [1:0][PSUM_W-1:0]                  b_row;
-    logic      [1:0][PSUM_W-1:0]                  u_row;
-    flip    = ~i_s2_neg;
-    flip3   = ~i_s2_neg3;
-    u_flip  = ~i_s2_u_neg;
-    u_flip3 = ~i_s2_u_neg3;
+    digits_t flip;  // negated level values
+    digits_t flip3;
+    logic [1:0][SECTIONS-1:0][1:0][DIGITS-1:0] u_flip;
+    logic [1:0][SECTIONS-1:0][1:0][DIGITS-1:0] u_flip3;
+    logic [SECTIONS-1:0][1:0][DIGITS-1:0] u_sign;  // of the product with Im R
+    logic [SECTIONS-1:0][1:0][DIGITS-1:0] u_sign3;
+    wide_t [1:0] u_re;  // the products of the child u
+    wide_t [1:0] u_im;
+    wide_t b;
+    wide_t residual;
+    wide_t plus;  // e + 8
+    wide_t minus;  // 8 - e
+    jsd_rval_t r_child;
+    logic [1:0][PSUM_W-1:0] b_row;
+    logic [1:0][PSUM_W-1:0] u_row;
+    flip    = ~s2_neg_r;
+    flip3   = ~s2_neg3_r;
+    u_sign  = s2_u_neg_r[0];
+    u_sign3 = s2_u_neg3_r[0];
+    u_flip  = ~s2_u_neg_r;
+    u_flip3 = ~s2_u_neg3_r;
     b_row   = '0;
     u_row   = '0;
     r_child = '0;
@@ -173,44 +277,49 @@ module jsd_eng_calc
       s2_psum[l] = '0;
       for (int unsigned d = 0; d < 2; d++) begin
         if (l < STACK_LANES) begin
-          s2_psum[l][d] = i_s2_stack[(2*l+d)*PSUM_W+:PSUM_W] & {PSUM_W{i_s2_stack_gate[d][l]}};
+          s2_psum[l][d] = i_s2_stack[(2*l+d)*PSUM_W+:PSUM_W] & {PSUM_W{s2_stack_gate_r[d][l]}};
         end
       end
       for (int unsigned c = 0; c < NUM_CTX; c++) begin
         s2_psum[l][1] = s2_psum[l][1]
-            | (PSUM_W'(i_s2_ybar[c][l].re) & {PSUM_W{i_s2_ybar_gate[1][c][l]}});
+            | (PSUM_W'(i_s2_ybar[c][l].re) & {PSUM_W{s2_ybar_gate_r[1][c][l]}});
         s2_psum[l][0] = s2_psum[l][0]
-            | (PSUM_W'(i_s2_ybar[c][l].im) & {PSUM_W{i_s2_ybar_gate[0][c][l]}});
+            | (PSUM_W'(i_s2_ybar[c][l].im) & {PSUM_W{s2_ybar_gate_r[0][c][l]}});
       end
       for (int unsigned d = 0; d < 2; d++) begin
-        b_row[d] = b_row[d] | (s2_psum[l][d] & {PSUM_W{i_s2_level_gate[d][l]}});
+        b_row[d] = b_row[d] | (s2_psum[l][d] & {PSUM_W{s2_level_gate_r[d][l]}});
       end
-      u_row = u_row | (s2_psum[l] & {2 * PSUM_W{i_s2_child_gate[l]}});
+      u_row = u_row | (s2_psum[l] & {2 * PSUM_W{s2_child_gate_r[l]}});
     end
 
     // The child's element of R is taken from the word by gates that S1
     // prepared, without the half select of the column.
     for (int unsigned h = 0; h < 2; h++) begin
       for (int unsigned row = 0; row < WORD_ROWS; row++) begin
-        r_child.re = r_child.re | (i_s2_word[h][row].re & {R_W{i_s2_word_gate[1][h][row]}});
-        r_child.im = r_child.im | (i_s2_word[h][row].im & {R_W{i_s2_word_gate[0][h][row]}});
+        r_child.re = r_child.re | (i_s2_word[h][row].re & {R_W{s2_word_gate_r[1][h][row]}});
+        r_child.im = r_child.im | (i_s2_word[h][row].im & {R_W{s2_word_gate_r[0][h][row]}});
       end
     end
 
     // The residual is formed three times so that |e| + 8 needs no second add.
     for (int unsigned d = 0; d < 2; d++) begin
       b = wide_t'($signed(b_row[d]));
-      residual = b +
-          times_level($signed(i_s2_diag), {2{flip[d]}}, {2{flip3[d]}}, {2{i_s2_three[d]}});
-      plus = b + times_level($signed(i_s2_diag), {2{flip[d]}}, {2{flip3[d]}}, {2{i_s2_three[d]}}) +
-          8;
+      residual = b + times_level($signed(s2_diag_r), {SECTIONS{flip[d]}}, {SECTIONS{flip3[d]}},
+                                 {SECTIONS{s2_three_r[d]}});
+      plus = b + times_level($signed(s2_diag_r), {SECTIONS{flip[d]}}, {SECTIONS{flip3[d]}},
+                             {SECTIONS{s2_three_r[d]}}) + 8;
       minus = 8 - b + times_level(
         $signed(
-            i_s2_minus_diag
+            s2_minus_diag_r
         ),
-        {2{i_s2_minus_neg[d]}},
-        {2{i_s2_minus_neg3[d]}},
-        {2{i_s2_minus_three[d]}}
+        sections(
+          s2_minus_neg_r, d
+        ),
+        sections(
+          s2_minus_neg3_r, d
+        ),
+        sections(
+          s2_minus_three_r, d)
       );
       s2_plus[d] = plus;
       s2_minus[d] = minus;
@@ -223,46 +332,32 @@ module jsd_eng_calc
       s2_child_pair[l][1] = reduce(
         {
           wide_t'($signed(s2_psum[l][1])),
-          level_terms(i_s2_column[l].re, ~i_s2_row_neg[l][1], i_s2_row_three[l][1]),
-          level_terms(i_s2_column[l].im, i_s2_row_neg[l][0], i_s2_row_three[l][0])
+          level_terms(s2_column[l].re, ~s2_row_neg_r[l][1], s2_row_three_r[l][1]),
+          level_terms(s2_column[l].im, s2_row_neg_r[l][0], s2_row_three_r[l][0])
         }
       );
       s2_child_pair[l][0] = reduce(
         {
           wide_t'($signed(s2_psum[l][0])),
-          level_terms(i_s2_column[l].re, ~i_s2_row_neg[l][0], i_s2_row_three[l][0]),
-          level_terms(i_s2_column[l].im, ~i_s2_row_neg[l][1], i_s2_row_three[l][1])
+          level_terms(s2_column[l].re, ~s2_row_neg_r[l][0], s2_row_three_r[l][0]),
+          level_terms(s2_column[l].im, ~s2_row_neg_r[l][1], s2_row_three_r[l][1])
         }
       );
     end
 
     // u of the child, as its own sum rather than from the child's partial sum
-    s2_child_u[1] = wide_t'($signed(
-        u_row[1]
-    )) + times_level(
-      r_child.re,
-      {u_flip[1][1][1], u_flip[1][0][1]},
-      {u_flip3[1][1][1], u_flip3[1][0][1]},
-      {i_s2_u_three[1][1][1], i_s2_u_three[1][0][1]}
-    ) + times_level(
-      r_child.im,
-      {i_s2_u_neg[0][1][0], i_s2_u_neg[0][0][0]},
-      {i_s2_u_neg3[0][1][0], i_s2_u_neg3[0][0][0]},
-      {i_s2_u_three[0][1][0], i_s2_u_three[0][0][0]}
-    ) + wide_t'(i_s2_child_shift) - wide_t'(i_s2_child_diag);
-    s2_child_u[0] = wide_t'($signed(
-        u_row[0]
-    )) + times_level(
-      r_child.re,
-      {u_flip[1][1][0], u_flip[1][0][0]},
-      {u_flip3[1][1][0], u_flip3[1][0][0]},
-      {i_s2_u_three[1][1][0], i_s2_u_three[1][0][0]}
-    ) + times_level(
-      r_child.im,
-      {u_flip[0][1][1], u_flip[0][0][1]},
-      {u_flip3[0][1][1], u_flip3[0][0][1]},
-      {i_s2_u_three[0][1][1], i_s2_u_three[0][0][1]}
-    ) + wide_t'(i_s2_child_shift) - wide_t'(i_s2_child_diag);
+    u_re[1] = times_level(r_child.re, sections(u_flip[1], 1), sections(u_flip3[1], 1),
+                          sections(s2_u_three_r[1], 1));
+    u_im[1] = times_level(r_child.im, sections(u_sign, 0), sections(u_sign3, 0),
+                          sections(s2_u_three_r[0], 0));
+    u_re[0] = times_level(r_child.re, sections(u_flip[1], 0), sections(u_flip3[1], 0),
+                          sections(s2_u_three_r[1], 0));
+    u_im[0] = times_level(r_child.im, sections(u_flip[0], 1), sections(u_flip3[0], 1),
+                          sections(s2_u_three_r[0], 1));
+    for (int unsigned d = 0; d < 2; d++) begin
+      s2_child_u[d] = wide_t'($signed(u_row[d])) + u_re[d] + u_im[d] + wide_t'(s2_child_shift_r) -
+          wide_t'(i_s2_child_diag);
+    end
   end
 
   // S3: COSTS
