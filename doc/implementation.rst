@@ -49,18 +49,72 @@ unit alone, or those named by ``UNIT``, unless its netlist is newer than the
 RTL, the SDC and the synthesis script, and hands the netlist to the stock
 OpenROAD-flow-scripts as ``SYNTH_NETLIST_FILES``. ``FLOW_HOME`` must name the
 flow's folder. The config reads only the macros that the netlist instantiates,
-places them with a halo of 2 um, and times the design at the WC and BC
-corners. A hook at the end of the flow (``syn/layout/report_corners.tcl``)
-writes the setup and hold slack of each corner and counts signal nets that
-have no wire. ``syn/layout/check_layout.py`` then fails the unit on any router
-violation, unrouted net or negative slack.
+places them by a script of its own (below), and times the design at the WC
+and BC corners. A hook at the end of the flow
+(``syn/layout/report_corners.tcl``) writes the setup and hold slack of each
+corner and counts signal nets that have no wire. ``syn/layout/check_layout.py``
+then fails the unit on any router violation, unrouted net, negative slack, or
+a final clock tree that skews more than 50 ps (see the port delays below). It
+reads the skew from the clock skew section of the flow's final report, less
+the clock uncertainty that the report adds. A missing report, a missing
+section or a line it cannot parse fails the unit as well. ``make pnr-layout``
+runs the layouts and these checks without the sign-off steps that follow.
+
+Every ASAP7 macro has its signal pins on M4 along one long side, on every
+second track. The automatic placer set the register files of ``jsd_dma`` and
+``jsd_rob`` side by side with channels of 2 to 5 um and against the core
+edge, and the router failed there. ``syn/layout/place_macros.tcl`` now places
+the macros of every unit before the automatic placer runs, which then finds
+none left to place:
+
+- The macros are taken in order of instance name, so that the tiles of one
+  RAM stay together, and stacked into columns with the halo (2 um) between
+  them. A column ends at least 10 um from the core edge.
+- Every macro is placed R0, with its pins facing left. The core width less
+  the 10 um margin is shared equally among the columns, and each column sits
+  at the right end of its share, centred in height. Each pin side thus
+  faces a channel of cells as wide as the share less the column, and never
+  the pins of another macro.
+- Rows stop 6 um to the left and right of each macro
+  (``MACRO_ROWS_HALO_X``), so the router fans the pins out over a strip
+  free of cells and rails.
+- Each macro is snapped so that its pins lie on M4 tracks and no M3 or M5
+  track crosses a pin. Both track patterns repeat every 144 nm, so every
+  pin's left edge lies 120 nm past a multiple of 144 nm.
+
+We came to this arrangement in several runs of ``jsd_dma`` and ``jsd_rob``,
+each stopped or failed in detailed routing. Their violations lay almost all
+on M4 at the pins of some columns and not others. Every column that failed
+had an M3 or an M5 track through its pins, though some such columns routed
+clean. The faults were the M4 pads of vias that the router set on or beside
+the pins, which broke spacing to the macro's own M4 shapes (its pins, power
+pins and obstruction).
+
+- Columns paired back to back, the right column mirrored (MY) with its pins
+  facing right, each macro placed by the placer's own snapping. ``jsd_dma``
+  had 280 violations after five passes, when we stopped it, nearly all
+  along the pins of its MY column, which an M5 track crossed.
+- The same with the pins kept clear of M5 tracks only. ``jsd_dma`` routed
+  clean, and ``jsd_rob`` still had about 560 violations along its MY column
+  after five passes, when we stopped it.
+- Every column R0, at first centred in its share of the core and then at
+  its right end, with pins clear of M5 tracks only. ``jsd_dma`` failed along
+  the columns whose pins an M3 track crossed (down to 6 violations in one
+  run, which extraction then refused as a short).
+- M4 or M5 closed over the strip inside each macro between its pins and its
+  power pins, to keep vias off it. This made ``jsd_dma`` worse (515 and
+  708 violations), and was dropped.
+
+The script stops with an error where a macro is taller than the core allows
+or the columns leave less than 10 um to the core edge.
 
 After the layout checks ``make pnr`` runs two sign-off steps, and fails if
 any unit or step fails:
 
-- ``make pnr-equiv`` proves each unit's routed netlist (the flow's final
-  netlist) equal to the unit's RTL, with the macros compared at their pins.
-  ``NETLIST=synth`` checks the synthesized netlists instead. Only a finished
+- ``make pnr-equiv`` proves each unit's synthesized netlist and its routed
+  netlist (the flow's final netlist) equal to the unit's RTL, with the
+  macros compared at their pins. ``NETLIST=synth`` or ``NETLIST=routed``
+  proves one of the two. Only a finished
   proof counts. A difference, an undecided proof or the wall-clock budget of
   3,600 s fails the unit.
 - ``make pnr-netlist`` synthesizes the top of the build given by
@@ -112,8 +166,9 @@ macros of ``jsd_hbuf``. The values are:
      - Hold of the receiving flop, covered by the 10 ps hold uncertainty
 
 The reference is the first register clock pin by name. It stands for the
-whole tree only while the tree's skew is small, so layout bounds the skew of
-the clock tree to 50 ps (``tools/``). Without the bound the tree of
+whole tree only while the tree's skew is small, so layout builds the clock
+tree to a skew of 50 ps (``LAYOUT_MAX_SKEW`` in the ``Makefile``) and fails a
+unit whose final tree exceeds it. Without the bound the tree of
 ``jsd_hbuf`` reached its macros between 213 and 518 ps. Synthesis reads the
 same SDC with an ideal clock, where the reference pin changes nothing.
 
@@ -393,10 +448,14 @@ when the unit is synthesized alone.
 Layout results
 --------------
 
-Each unit was laid out alone with ``make pnr UNIT=...`` (``VARIANT=stream``
-for ``jsd_sif``), with 3 cores each and at most two units at a time. Cells are
+Each unit was laid out alone with ``make pnr-layout UNIT=<unit> JOBS=3``,
+the layout step of ``make pnr`` (``VARIANT=stream`` for ``jsd_sif``), with 3
+cores each and at most two units at a time. Every layout in the table was
+made on the RTL of this round and the synthesis script that reads the
+ASAP7 LEF, with the config and macro placement described above. Cells are
 counted after layout without fillers and taps, and macros are counted among
-them. Slacks are in ps, setup and hold at each corner.
+them. Slacks are in ps, setup and hold at each corner, and the skew is that
+of the final clock tree without the clock uncertainty.
 
 .. list-table::
    :header-rows: 1
@@ -408,115 +467,97 @@ them. Slacks are in ps, setup and hold at each corner.
      - Router violations
      - WC setup / hold
      - BC setup / hold
+     - Skew (ps)
      - Time (s)
      - Result
    * - ``jsd_csr``
-     - 9,829 (1)
-     - 21,318
-     - 10,373 of 10,373
+     - 10,278 (1)
+     - 21,623
+     - 10,887 of 10,887
      - 0
-     - 281.6 / 44.5
-     - 393.9 / 24.4
-     - 525
-     - passed
-   * - ``jsd_disp``
-     - 34,797 (0)
-     - 12,047
-     - 37,086 of 37,086
-     - 0
-     - 99.2 / 26.9
-     - 309.3 / 15.5
-     - 501
+     - 285.8 / 45.3
+     - 396.8 / 23.8
+     - 20.8
+     - 232
      - passed
    * - ``jsd_dma``
-     - not reported
-     - 39,744
-     - not all
-     - 1,183
-     - not reported
-     - not reported
-     - 1,379 (to the failure)
-     - failed, router violations and unrouted nets
-   * - ``jsd_eng`` (one of 12)
-     - 188,030 (21)
-     - 116,357
-     - 195,856 of 195,856
+     - 35,694 (10)
+     - 39,728
+     - 37,010 of 37,010
      - 0
-     - 242.8 / 30.2
-     - 360.3 / 9.9
-     - 1,600
+     - 245.4 / 32.8
+     - 369.3 / 7.9
+     - 34.8
+     - 329
      - passed
    * - ``jsd_hbuf``
-     - 26,204 (18)
-     - 117,121
-     - 34,253 of 34,253
+     - 26,916 (18)
+     - 117,174
+     - 34,964 of 34,964
      - 0
-     - 462.9 / 41.8
-     - 1,054.2 / 3.0
-     - 2,235
+     - 698.0 / 46.1
+     - 1,174.6 / 5.9
+     - 37.4
+     - 231
      - passed
    * - ``jsd_qhy``
-     - 82,330 (8)
-     - 63,298
-     - 91,019 of 91,019
+     - 86,416 (8)
+     - 66,145
+     - 95,849 of 95,849
      - 0
-     - 508.3 / 22.8
-     - 1,119.3 / 6.0
-     - 243
+     - 620.6 / 23.6
+     - 1,152.7 / 3.7
+     - 35.5
+     - 587
      - passed
    * - ``jsd_rob``
-     - not reported
-     - 66,914
-     - not reported
-     - 854
-     - not reported
-     - not reported
-     - 2,155 (to the failure)
-     - failed, router violations
-   * - ``jsd_sif`` (stream)
-     - 20,746 (8)
-     - 24,562
-     - 21,555 of 21,555
+     - 87,926 (12)
+     - 69,877
+     - 99,306 of 99,306
      - 0
-     - 313.7 / 42.3
-     - 408.2 / 13.5
-     - 794
+     - 710.5 / 14.9
+     - 1,174.1 / 1.8
+     - 26.9
+     - 517
+     - passed
+   * - ``jsd_sif`` (stream)
+     - 20,634 (6)
+     - 27,396
+     - 21,446 of 21,446
+     - 0
+     - 279.0 / 35.5
+     - 388.2 / 14.1
+     - 49.0
+     - 91
      - passed
 
-The engine meets the clock in layout although it misses by 183.8 ps in
-synthesis. Its worst path at WC runs from the reset input to
-``o_res_valid``, and its worst path between registers has 250.2 ps of
-slack. The layout's timer already gave +293.2 ps on the synthesized netlist
-after floorplanning, before any repair and without wires, and +352.7 ps on
-the path that synthesis reports worst (``s3_child_recip_r[14]`` to
-``u_slice.s4_prod_r[31]``). The routed design, with extracted wires, keeps
-+242.8 ps. We have not found the cause of the gap between the two timers.
-Until we do, the synthesis figure stands as the engine's known miss.
+Every layout made with the final macro placement routed with no violation,
+on every unit. ``jsd_dma`` and ``jsd_rob``, which failed in the
+channels between their register files before, now have three columns each,
+with 38 to 40 um (``jsd_dma``) and 60 um (``jsd_rob``) of cells in front of
+each column of pins.
 
-``jsd_dma`` and ``jsd_rob`` did not route clean, and both fail in the same
-way. The macro placer set their register-file macros side by side with
-channels of 2 to 5 um between them, while these macros have their pins
-along a long side. Nearly all router violations lie in those channels and on
-M4, the macros' pin layer, and 60 to 65 % of them touch the power grid.
-Global routing saw no congestion there (at most 7.8 % use on any layer of
-``jsd_dma``).
+The times are wall-clock on a shared machine with 8 cores, whose load
+average stayed between about 30 and 40 during these runs, so they compare
+poorly between units.
 
-- ``jsd_dma`` ended detailed routing with 1,183 violations (587 metal
-  spacing, 52 shorts) and unrouted nets, so the flow stopped. After global
-  routing the flow's own worst setup and hold slacks were 313.5 ps and
-  15.5 ps.
-- ``jsd_rob`` ended with 854 violations (426 metal spacing, 74 shorts) in an
-  area of about 60 by 40 um at the middle of the core. Extraction then
-  refused the shorts, so the final report and its corner slacks were not
-  written. After global routing the flow's own worst slacks were 556.6 ps
-  and 11.1 ps.
+``jsd_hbuf`` missed hold by 306.8 ps (WC) and 137.5 ps (BC) in an earlier
+round, before the port delays took the reference register and the tree got
+its skew bound. Its tree then reached the macros 213 to 518 ps after the
+clock pin, while most registers were clocked at about 500 ps.
 
-We tried ``jsd_dma`` once more with a macro halo of 6 um in place of 2 um,
-as a command-line setting and not in the config. The channels grew to about
-6.6 um and the violations fell to 361, all on and around the one macro
-that sits 4.8 um from the core edge. The same setting on ``jsd_rob`` passed
-(``make pnr UNIT=jsd_rob`` with ``MACRO_PLACE_HALO="6 6"`` added to
-``LAYOUT_TOOL_ARGS``, 965 s):
+``jsd_sif`` passed with a tree skew of 49.0 ps, 1 ps inside the bound, which
+the clock tree step does not hold with any margin. The same stream netlist
+laid out with the tree built to 40 ps (``CTS_ARGS="-max_skew 40"`` given on
+the command line) came out at 27.8 ps and passed as well. A run on the
+stream RTL before its 64-entry y queue failed the skew check with 51.0 ps
+and nothing else, the only layout of this round that the check failed.
+
+``jsd_eng`` and ``jsd_disp`` have no layout on the final RTL of this round,
+because their changes of this round had not landed in time. On the RTL before those
+changes, with the same config and script, both passed with
+``make pnr-layout UNIT=<unit> JOBS=3``. These figures are not results of the
+final RTL:
 
 .. list-table::
    :header-rows: 1
@@ -528,41 +569,149 @@ that sits 4.8 um from the core edge. The same setting on ``jsd_rob`` passed
      - Router violations
      - WC setup / hold
      - BC setup / hold
-   * - ``jsd_rob``, halo 6 um
-     - 84,705 (12)
-     - 66,914
-     - 96,181 of 96,181
+     - Skew (ps)
+     - Time (s)
+   * - ``jsd_disp``
+     - 34,813 (0)
+     - 12,053
+     - 37,102 of 37,102
      - 0
-     - 555.2 / 24.7
-     - 1,142.9 / 1.8
+     - 106.0 / 25.8
+     - 312.8 / 16.1
+     - 23.5
+     - 228
+   * - ``jsd_eng`` (one of 12)
+     - 186,868 (21)
+     - 116,786
+     - 195,025 of 195,025
+     - 0
+     - 295.4 / 37.9
+     - 396.0 / 12.2
+     - 36.8
+     - 585
 
-A third try of ``jsd_dma``, with the 6 um halo and a core utilization of
-25 % in place of 30 %, ended with 451 violations, nearly all on M4 beside a
-column of four macros placed against the left core edge. In both failing
-tries of ``jsd_dma`` the violations sit at macros that touch or nearly touch
-the core edge, so the placement of those macros, not the halo alone, is the
-next thing to change.
+``jsd_qrd`` is laid out by part, in its own subsection.
 
-The config keeps its halo of 2 um, because the wider halo does not yet bring
-``jsd_dma`` through and the units that passed were laid out with 2 um.
+Sorted QR layout by part
+~~~~~~~~~~~~~~~~~~~~~~~~
 
-The times are wall-clock on a shared machine with 8 cores, whose load
-average ranged from about 4 to 87 during these runs, so they compare poorly
-between units. ``jsd_qhy`` ran on a nearly idle machine, ``jsd_hbuf`` and
-``jsd_rob`` under the heaviest load.
+``jsd_qrd`` is laid out by part. ``make qrd-synth`` synthesizes it once
+with ``jsd_qrd_load`` and ``jsd_qrd_step`` kept as modules with the ports
+of their text and cuts the loader and the four steps (P = 0 to 3) out of
+that netlist. ``make qrd-pnr`` (``PART=...`` for some) lays out each
+of them alone from the common config and SDC, and checks it with
+``check_layout.py`` as ``make pnr`` does. The top of the unit (tags, row
+stores and output, 59,427 cells and 80 macros) is not laid out, because
+the flow cannot take a netlist whose steps are modules without a layout
+view. We chose parts because the whole unit, at 566,912 cells after global
+routing, had not finished in its earlier run, while a step of 148,814 cells
+took 13 minutes.
 
-``jsd_hbuf`` missed hold by 306.8 ps (WC) and 137.5 ps (BC) before the port
-delays took the reference register and the tree got its skew bound. Its
-tree then reached the macros 213 to 518 ps after the clock pin, while most
-registers were clocked at about 500 ps. With the bound the tree spans 311
-to 359 ps, and hold repair closed every path with 3,281 buffers in the clock
-tree step and 1,683 after global routing. Before, it had stopped at its
-limit of about 5,900 buffers.
+The first try used the config as it was then. Step 0 ended detailed
+routing with 548 violations, all on M4, V4 and M5 at the pin edges of its
+``fakeregfile_128x64`` macros, 120 of them shorts, so extraction refused
+the layout. After global routing its worst setup slack was -186.8 ps, on
+the path from ``i_next_free_cols`` through the choice of the next matrix to
+``o_reserve_cols``, which had only the 20% of the period that the SDC
+leaves between an input and an output. That path was moved behind a
+register in the RTL (see "Sorted QR (jsd_qrd)", section "Stage timing"),
+and every part was laid out again with a 6 um macro halo given on the
+command line (``QRD_LAYOUT_ARGS='MACRO_PLACE_HALO="6 6"'``), as in the
+``jsd_rob`` trial. The loader passed, and every step failed in detailed
+routing (step 0 with 1,296 violations, step 1 with 756, step 2 with 339
+and step 3 with 322), on M4 at the pin edges of some of its
+``fakeregfile_128x64`` macros, while setup and hold were met after global
+routing.
 
-The layouts above were made from the RTL as it stood before this round's
-timing changes to ``jsd_eng``, ``jsd_csr``, ``jsd_rob``, ``jsd_qhy``,
-``jsd_hbuf`` and the reset copies of ``jsd_top``. Those units have not been
-laid out again since.
+The parts were then laid out a third time with the config's own macro
+placement (``syn/layout/place_macros.tcl``, columns off the core edge with
+the pins clear of M3 and M5 tracks) and its 2 um halo, with no setting of
+our own, 3 cores each. These are the results, from ``make qrd-pnr``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Cells (macros)
+     - Die (um²)
+     - Nets routed
+     - Router violations
+     - WC setup / hold
+     - BC setup / hold
+     - Clock skew (ps)
+     - Time (s)
+     - Result
+   * - ``jsd_qrd_load``
+     - 35,225 (0)
+     - 12,939
+     - 36,911 of 36,911
+     - 0
+     - +254.7 / +28.6
+     - +414.6 / +12.8
+     - 24.4
+     - 141
+     - passed
+   * - step 0
+     - 159,924 (29)
+     - 129,514
+     - 191,957 of 191,957
+     - 0
+     - +186.5 / +29.7
+     - +936.7 / +6.2
+     - 29.5
+     - 310
+     - passed
+   * - step 1
+     - 119,960 (22)
+     - 101,106
+     - 143,558 of 143,558
+     - 0
+     - +239.1 / +31.7
+     - +943.6 / +1.2
+     - 35.2
+     - 159
+     - passed
+   * - step 2
+     - 90,026 (9)
+     - 77,752
+     - 104,777 of 104,777
+     - 0
+     - +216.0 / +30.2
+     - +932.0 / +9.2
+     - 31.1
+     - 139
+     - passed
+   * - step 3
+     - 42,826 (5)
+     - 43,796
+     - 49,211 of 49,211
+     - 0
+     - +317.6 / +36.7
+     - +975.1 / +11.4
+     - 53.8
+     - 100
+     - failed, clock skew over 50 ps
+
+Step 3 routes clean and meets timing at both corners, but its clock tree
+skews 53.8 ps, over the 50 ps bound, though the clock tree step was given
+that bound. Its worst pair is a register at 227.8 ps against the write
+clock pin of a buffer macro at 166.9 ps. The skew is a matter of the
+clock tree settings, not of the RTL, and is left with the config.
+
+To read the unit's own paths we also ran the whole unit, from its flat
+netlist of ``make synth-units UNIT=jsd_qrd``, to global routing (the flow's
+``grt`` target, 17 minutes with 3 cores), with the SDC and the config as it
+was before its macro placement script. It had 575,620 instances (145
+macros) on a die of 424,781 um², and met setup by 176.7 ps (``i_rst_n`` to
+``o_qout_valid``, and 316.9 ps between registers, in the loader's norm sum)
+and hold by 10.2 ps at WC, against -462.3 ps in the earlier run. Between
+the two runs the RTL got its border registers and the synthesis began to
+read the LEFs, and we have not measured which of the two closed the gap.
+The whole unit was not taken further. Its clock tree spanned 44.5 ps
+between the two pins of its worst pair, which the flow's ``setup skew``
+line gives as 89.6 ps because it adds the 50 ps setup uncertainty, less the
+reconvergence pessimism. The 93.1 ps of the earlier run may have been read
+from that line too, which we have not checked.
 
 Synthesis and layout timing
 ---------------------------
@@ -797,11 +946,14 @@ the layout figure beside them where we have one.
 Equivalence and netlist test results
 ------------------------------------
 
-Each line is a ``make pnr-equiv`` run (``NETLIST=synth`` for the
-synthesized netlist). Times are wall-clock under a load average of 30 to 70.
-Every proof treats the x of a default branch in the RTL as a don't-care,
-and pairs registers by their function (``mode: replace``), so the RTL may
-start in any state. Both are stated in each result line.
+Each unit's synthesized and routed netlists were proved against its RTL by
+``make pnr-equiv UNIT=<unit>`` (``VARIANT=stream`` for ``jsd_sif``, and
+``NETLIST=synth`` or ``NETLIST=routed`` where one of them was run alone), on
+the same netlists as the layout table above. The checker
+ran with one thread (``EQUIV_THREADS=1``), and times are wall-clock under
+a load average of 20 to 40. Every proof in the table treats the x of a
+default branch in the RTL as a don't-care, and pairs registers by their
+function (``mode: replace``), so the RTL may start in any state.
 
 .. list-table::
    :header-rows: 1
@@ -810,45 +962,86 @@ start in any state. Both are stated in each result line.
      - Synthesized netlist
      - Routed netlist
    * - ``jsd_csr``
-     - proved, 31 s
-     - proved, 41 to 88 s
-   * - ``jsd_hbuf``
-     - proved, 25 s
-     - proved, 7 to 30 s
+     - proved, 22 s
+     - proved, 27 s
    * - ``jsd_dma``
-     - proved, 116 s
-     - proved, 31 s (a routed netlist of a failed layout)
+     - proved, 91 s
+     - proved, 133 s
+   * - ``jsd_hbuf``
+     - proved, 29 s
+     - proved, 25 s
    * - ``jsd_qhy``
-     - proved, 242 s
-     - proved, 228 s
+     - proved, 315 s
+     - proved, 162 s
    * - ``jsd_rob``
-     - proved, 237 s
-     - not run, no routed netlist
-   * - ``jsd_disp``
-     - proved, 103 s
-     - proved, 20 s
-   * - ``jsd_eng``
-     - proved, 2,120 s
-     - not finished, stopped after 780 s
-   * - ``jsd_qrd``
-     - not proved, budget ran out at 3,611 s
-     - not run, no routed netlist
+     - proved, 146 s
+     - proved, 298 s
+   * - ``jsd_sif`` (stream)
+     - proved, 22 s
+     - proved, 23 s
 
-``jsd_qrd`` proves in 732 s when it is synthesized with ``SYNTH_PROVABLE=1``,
-which leaves out the rewrites that are hardest to prove, but its worst
-slack alone then drops from +78.5 ps to -104.6 ps. No target sets it.
+``jsd_eng`` and ``jsd_disp`` have no proof on the final RTL of this round
+(see the layout results). On the RTL before their changes, both netlists
+of ``jsd_disp`` proved (69 s synthesized, 32 s routed), and both of
+``jsd_eng`` proved with two threads (438 s and 450 s, run side by side),
+with no x in its RTL to relax. ``jsd_qrd`` is proved by part, in its own
+subsection.
 
-``make pnr-netlist`` passed: the one-engine top (846,503 cells, 190,708
-registers, synthesized in about 1,600 s) ran ``back_to_back`` in 31 s and
-the reset check in 5 to 33 s. ``make pnr-netlist VARIANT=stream`` passed on
-the stream top with the 64-entry y queue: the one-engine top (834,915
-cells, 191,060 registers, synthesized in 282 s with 3 threads) ran
-``back_to_back`` in 22 s, with the same 1,002 cycles, 34 vectors and worst
-latencies as the RTL, and the reset check in 6 s, with all 7 control
-outputs known. ``make pnr UNIT=jsd_csr`` passed end to end.
-The equivalence results and the netlist test were run on the RTL of this
-round before the timing changes were merged, so they too predate those
-changes.
+``make pnr-netlist`` (mm) was not run again in this round. Its last run, on
+the RTL before this round's timing changes, passed: the one-engine top
+(846,503 cells, 190,708 registers, synthesized in about 1,600 s) ran
+``back_to_back`` in 31 s and the reset check in 5 to 33 s.
+``make pnr-netlist VARIANT=stream`` passed on the stream top with the
+64-entry y queue: the one-engine top (834,915 cells, 191,060 registers,
+synthesized in 282 s with 3 threads) ran ``back_to_back`` in 22 s, with the
+same 1,002 cycles, 34 vectors and worst latencies as the RTL, and the reset
+check in 6 s, with all 7 control outputs known.
+
+Sorted QR proof by part
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``make qrd-equiv`` proves ``jsd_qrd`` by part, without ``SYNTH_PROVABLE``,
+so the proof costs no slack. The loader and each step are proved alone
+against their RTL (a step against ``jsd_qrd_step`` with its own ``P``), from
+the cut of the ``make qrd-synth`` netlist (``NETLIST=synth``) or from the
+part's final layout netlist (``NETLIST=routed``, the default). The top of
+the unit is proved from the synthesized netlist with the loader and the
+steps as black boxes in both the netlist and the reference
+(``tools/equiv_boxed.sh``), so together the proofs cover every cell of the
+unit. Each proof lets registers pair by function (``mode: replace``), and
+the proofs of the loader and the top treat the x of a default branch in
+the RTL as a don't-care. Times are wall-clock under a load average of
+about 40.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Synthesized netlist
+     - Routed netlist
+   * - ``jsd_qrd_load``
+     - proved, 59 s, x as don't-care
+     - proved, 24 s, x as don't-care
+   * - step 0
+     - proved, 373 s
+     - proved, 126 s
+   * - step 1
+     - proved, 269 s
+     - proved, 159 s
+   * - step 2
+     - proved, 226 s
+     - proved, 66 s
+   * - step 3
+     - proved, 82 s
+     - proved, 25 s
+   * - top, with the loader and steps as boxes
+     - proved, 133 s, x as don't-care
+     - not laid out
+
+The routed netlists are those of the third layouts in the table of "Sorted
+QR layout by part". The routed netlists of the second, failed layouts were
+proved as well (the loader in 109 s, step 0 in 142 s, step 1 in 332 s,
+step 2 in 240 s and step 3 in 123 s).
 
 Not run
 -------
@@ -861,9 +1054,8 @@ Not run
   clock tree came out with 93.1 ps of skew, over the 50 ps bound, which the
   layout tool let pass. An earlier run was stopped in global placement so
   that the smaller units could use its share of the machine.
-- Layout of the units changed in this round's timing work, and the routed
-  equivalence of ``jsd_rob``, ``jsd_eng`` and ``jsd_qrd``.
-- A passing layout of ``jsd_dma``.
+- Layout and equivalence of ``jsd_eng`` and ``jsd_disp`` on the final RTL
+  of this round.
 - Hold timing in synthesis, which the synthesis tool does not check. Hold is
   only timed in layout.
 - ``make synth VARIANT=stream``.
