@@ -206,10 +206,10 @@ slow corner, 2,778 ps):
      - 18
      - +480.4
    * - ``jsd_qrd``
-     - 488,801
-     - 112,847
+     - 490,749
+     - 113,427
      - 145
-     - +9.0
+     - +58.0
    * - ``jsd_qhy``
      - 78,174
      - 19,440
@@ -239,9 +239,8 @@ slow corner, 2,778 ps):
 Every unit meets the clock alone. The engine's worst path is the child u sum
 into ``u_calc.o_s3_child_u[29]`` from ``u_calc.s2_word_gate_r[4]`` (+11.7 ps,
 47 cells deep). The unit runs were made on the RTL of this round's merge, with
-the engine's changes in. The QR's RTL was still changing on its own branch,
-and its row is that of the RTL on the main line, which had not changed since
-the LEF was read. The stream interface's RTL is that of its deeper y queue.
+the engine's changes in, and the QR's run after its own changes landed. The
+stream interface's RTL is that of its deeper y queue.
 
 ``jsd_hbuf`` now registers the QR result before it writes the slot macros,
 which adds one cycle to the write and 3,835 registers. Before, the result's
@@ -252,12 +251,12 @@ netlist drove that net from a stronger AND2 cell). Layout buffered that net,
 and each of the 326 endpoints that missed in synthesis kept +821.7 ps or more
 after the clock tree (section "Synthesis and layout timing").
 
-The whole mm build (``make synth``, with ``SYNTH_THREADS=4``, on the RTL of
-this round's merge) has 2,751,845 cells, 522,345 registers and 446 macros,
-with a worst slack of -191.5 ps in ``g_engine[1]`` from ``s4_ctx_r[1]`` to
-``u_llr.xml_r[8]``. The run did not relax its clock. It took 8 minutes and
-9.1 GB (19 minutes for the first run under the LEF settings, on a busier
-machine). Per instance:
+The whole mm build (``make synth``, with ``SYNTH_THREADS=4``, on the RTL with
+this round's engine changes and before the QR's) has 2,751,845 cells, 522,345
+registers and 446 macros, with a worst slack of -191.5 ps in ``g_engine[1]``
+from ``s4_ctx_r[1]`` to ``u_llr.xml_r[8]``. The run did not relax its clock.
+It took 8 minutes and 9.1 GB (19 minutes for the first run under the LEF
+settings, on a busier machine). Per instance:
 
 .. list-table::
    :header-rows: 1
