@@ -251,12 +251,13 @@ netlist drove that net from a stronger AND2 cell). Layout buffered that net,
 and each of the 326 endpoints that missed in synthesis kept +821.7 ps or more
 after the clock tree (section "Synthesis and layout timing").
 
-The whole mm build (``make synth``, with ``SYNTH_THREADS=4``, on the RTL with
-this round's engine changes and before the QR's) has 2,751,845 cells, 522,345
-registers and 446 macros, with a worst slack of -191.5 ps in ``g_engine[1]``
-from ``s4_ctx_r[1]`` to ``u_llr.xml_r[8]``. The run did not relax its clock.
-It took 8 minutes and 9.1 GB (19 minutes for the first run under the LEF
-settings, on a busier machine). Per instance:
+The whole mm build (``make synth``, with ``SYNTH_THREADS=4``, on the RTL of
+this round's merge, with the engine's and the QR's changes) has 2,751,521
+cells, 522,925 registers and 446 macros, with a worst slack of -192.4 ps in
+``g_engine[7]`` from ``u_calc.s2_child_gate_r[4]`` to
+``u_calc.o_s3_child_u[61]``. The run did not relax its clock. It took 6
+minutes and 8.6 GB (19 minutes for the first run under the LEF settings, on a
+busier machine). Per instance:
 
 .. list-table::
    :header-rows: 1
@@ -267,54 +268,54 @@ settings, on a busier machine). Per instance:
      - Macros
      - Worst slack (ps)
    * - ``u_csr``
-     - 10,199
+     - 10,190
      - 1,755
      - 1
-     - +608.1
+     - +482.8
    * - ``u_dma``
-     - 32,848
+     - 32,879
      - 7,512
      - 10
-     - +120.0
+     - +89.0
    * - ``u_hbuf``
-     - 26,845
+     - 26,703
      - 6,079
      - 18
-     - +288.9
+     - +397.8
    * - ``u_qrd``
-     - 489,742
-     - 112,863
+     - 491,282
+     - 113,443
      - 145
-     - -77.8
+     - -95.2
    * - ``u_qhy``
-     - 78,598
+     - 78,485
      - 19,424
      - 8
-     - +175.5
+     - +91.5
    * - ``u_disp``
-     - 29,558
+     - 29,296
      - 8,455
      - 0
-     - +430.6
+     - +555.8
    * - ``g_engine[*].u_eng`` (12)
-     - 2,008,595
+     - 2,007,247
      - 351,924
      - 252
-     - -41.7 to -191.5
+     - -61.5 to -192.4
    * - ``u_rob``
-     - 74,161
+     - 74,694
      - 14,281
      - 12
-     - +149.4
+     - +165.3
    * - top level
-     - 1,299
+     - 745
      - 52
      - 0
-     - +180.8
+     - +106.1
 
 Every instance but the engines and ``u_qrd`` meets the clock in the full run.
-Each engine misses by 41.7 to 191.5 ps, against +11.7 ps alone, on these
-paths (endpoints that miss, worst slack):
+The engines miss by 61.5 to 192.4 ps, at 855 endpoints, against +11.7 ps
+alone. By path:
 
 .. list-table::
    :header-rows: 1
@@ -323,59 +324,76 @@ paths (endpoints that miss, worst slack):
      - Instances
      - Endpoints
      - Worst (ps)
-   * - Context of S4 into registers of ``jsd_llr`` (``s4_ctx_r`` to
-       ``u_llr.key_r`` and ``u_llr.xml_r``)
-     - ``g_engine[1]``, ``[3]``
-     - 214
-     - -191.5
    * - Child u sums into ``u_calc.o_s3_child_u``, from the gates and
        negations of S2 (``u_calc.s2_child_gate_r``, ``s2_u_neg_r``,
-       ``s2_ybar_gate_r``, ``s2_word_gate_r``) and from the R read
+       ``s2_ybar_gate_r``) and from the R read
        (``u_load.u_r.g_macros.rd_row_r``)
-     - every engine but ``g_engine[5]``
-     - 41
-     - -131.9
-   * - Cost into the enumerator's level state (``u_calc.o_s4_cost`` to
-       ``u_pen.level_r``)
-     - ``g_engine[10]``
-     - 61
-     - -85.5
-   * - Parent and cost into the clip level of ``jsd_llr``
-       (``s4_parent_r`` and ``u_calc.o_s4_cost`` to ``u_llr.s5_clip_level_r``)
-     - ``g_engine[6]``, ``[7]``, ``[11]``
-     - 36
-     - -74.7
-   * - Candidate gates into their parts in ``jsd_llr``
-       (``u_llr.s2_cand_gate_r`` to ``u_llr.s3_cand_part_r``)
-     - ``g_engine[0]``, ``[8]``
-     - 129
-     - -69.2
-   * - Plus term in ``u_calc`` (``u_calc.s2_neg_r`` to ``u_calc.s3_plus_r``)
-     - ``g_engine[0]``, ``[3]``, ``[5]``, ``[6]``, ``[7]``
-     - 12
-     - -61.5
+     - every engine
+     - 48
+     - -192.4
    * - Level gates into their parts in ``jsd_llr``
        (``u_llr.s2_level_gate_r`` to ``u_llr.s3_level_part_r``)
-     - ``g_engine[5]``, ``[9]``
-     - 43
-     - -35.3
-   * - Up level into the enumerator's rank select
-       (``s2_up_level_r`` to ``u_pen.sel_rank_i_r``)
-     - ``g_engine[8]``
-     - 1
-     - -1.2
+     - ``g_engine[2]``, ``[3]``, ``[5]``, ``[8]`` to ``[11]``
+     - 550
+     - -117.8
+   * - Plus term in ``u_calc`` (``u_calc.s2_neg_r`` to
+       ``u_calc.s3_plus_r``)
+     - ``g_engine[0]``, ``[5]``, ``[6]``, ``[8]``, ``[10]``
+     - 10
+     - -105.6
+   * - Context of S4 into the key of ``jsd_llr`` (``s4_ctx_r`` to
+       ``u_llr.key_r``)
+     - ``g_engine[4]``
+     - 9
+     - -82.2
+   * - Context of S2 into the enumerator's rank select (``s2_ctx_r`` to
+       ``u_pen.sel_rank_i_r``)
+     - ``g_engine[3]``, ``[8]``
+     - 2
+     - -77.8
+   * - Cost into the clip level of ``jsd_llr`` (``u_calc.o_s4_cost`` to
+       ``u_llr.s5_clip_level_r``)
+     - ``g_engine[4]``, ``[8]``
+     - 23
+     - -64.3
+   * - Candidate gates into their parts in ``jsd_llr``
+       (``u_llr.s2_cand_gate_r`` to ``u_llr.s3_cand_part_r``)
+     - ``g_engine[0]``, ``[6]``, ``[10]``, ``[11]``
+     - 184
+     - -64.0
+   * - Context of S4 into the enumerator's level count (``s4_ctx_r`` to
+       ``u_pen.left_r``)
+     - ``g_engine[11]``
+     - 7
+     - -52.7
+   * - Result buffer's end into its output word (``u_out.u_res.end_r`` to
+       ``u_out.u_res.out_r``)
+     - ``g_engine[2]``
+     - 5
+     - -52.3
+   * - Parent into the clip level of ``jsd_llr`` (``s4_parent_r`` to
+       ``u_llr.s5_clip_level_r``)
+     - ``g_engine[11]``
+     - 11
+     - -38.4
+   * - Up level into the enumerator's rank select (``s2_up_level_r`` to
+       ``u_pen.sel_rank_i_r``)
+     - ``g_engine[1]``
+     - 2
+     - -23.0
    * - Minus term in ``u_calc`` (``u_calc.s2_minus_diag_r`` to
        ``u_calc.s3_minus_r``)
-     - ``g_engine[0]``
-     - 1
-     - -0.9
+     - ``g_engine[0]``, ``[3]``, ``[5]``, ``[10]``
+     - 4
+     - -21.1
 
-``u_qrd`` misses by 77.8 ps at two bits of ``u_load.norm_r`` from
-``u_load.partial_r``, a path that keeps +151.3 ps when the unit is
-synthesized alone. Without wire loads the engines of this run time at +354.7
-to +523.4 ps, so here too the misses come from the wire that the synthesis
-report gives each net by the area of the whole netlist (section "Synthesis and
-layout timing").
+``u_qrd`` misses by 95.2 ps at three bits of ``u_load.norm_r`` from
+``u_load.partial_r``, a path that keeps +176.5 ps when the unit is synthesized
+alone. The run before the QR's changes landed (same settings) gave -191.5 ps,
+with the engines at -41.7 to -191.5 ps and ``u_qrd`` at -77.8 ps on the same
+path. Without wire loads the engines of that run time at +354.7 to +523.4 ps,
+so the misses come from the wire that the synthesis report gives each net by
+the area of the whole netlist (section "Synthesis and layout timing").
 
 The stream build (``make synth VARIANT=stream``, with ``SYNTH_THREADS=4``)
 has 2,762,063 cells, 513,637 registers and 442 macros, with a worst slack of
