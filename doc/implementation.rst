@@ -506,10 +506,10 @@ of ``jsd_disp`` proved (69 s synthesized, 32 s routed), and both of
 with no x in its RTL to relax. ``jsd_qrd`` is proved by part, in its own
 subsection.
 
-``make pnr-netlist`` (mm) was not run again in this round. Its last run, on
-the RTL before this round's timing changes, passed: the one-engine top
-(846,503 cells, 190,708 registers, synthesized in about 1,600 s) ran
-``back_to_back`` in 31 s and the reset check in 5 to 33 s.
+``make pnr-netlist JOBS=3`` (mm) passed with the synthesis script that reads
+the LEF, on the RTL before this round's engine and dispatcher changes: the
+one-engine top (855,128 cells, 194,439 registers, synthesized in 130 s) ran
+``back_to_back`` in 24 s and the reset check in 9 s.
 ``make pnr-netlist VARIANT=stream`` passed on the stream top with the
 64-entry y queue: the one-engine top (834,915 cells, 191,060 registers,
 synthesized in 282 s with 3 threads) ran ``back_to_back`` in 22 s, with the
