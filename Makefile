@@ -165,6 +165,10 @@ LAYOUT_CONFIG := syn/layout/config.mk
 # whose tree skews more than this (ps) fails.
 LAYOUT_MAX_SKEW := 50
 
+# The tree is built to a tighter skew, because routing adds to it. Built to
+# 50 ps, the stream interface unit came out at 49.0 and 51.0 ps in two runs.
+LAYOUT_CTS_SKEW := 40
+
 pnr-layout:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME must name the folder of OpenROAD-flow-scripts"; exit 1; }
 	@test -n "$(LAYOUT_EXE)" || { echo "pnr: the layout tool is not installed"; exit 1; }
