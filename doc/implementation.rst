@@ -157,9 +157,10 @@ macros of ``jsd_hbuf``. The values are:
      - Hold of the receiving flop, covered by the 10 ps hold uncertainty
 
 The reference is the first register clock pin by name. It stands for the
-whole tree only while the tree's skew is small, so layout builds the clock
-tree to a skew of 50 ps (``LAYOUT_MAX_SKEW`` in the ``Makefile``) and fails a
-unit whose final tree exceeds it. Without the bound the tree of
+whole tree only while the tree's skew is small, so a unit whose final tree
+skews more than 50 ps (``LAYOUT_MAX_SKEW`` in the ``Makefile``) fails. The
+tree is built to 40 ps (``LAYOUT_CTS_SKEW``), because routing adds to it.
+Without the bound the tree of
 ``jsd_hbuf`` reached its macros between 213 and 518 ps. Synthesis reads the
 same SDC with an ideal clock, where the reference pin changes nothing.
 
