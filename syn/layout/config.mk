@@ -50,8 +50,16 @@ export CORE_MARGIN      = 25
 endif
 
 # TIMING REPAIR
+# jsd_dma (AXI read data) and jsd_hbuf (QR results) drive macro data pins
+# straight from their input ports. Repaired with 10 ps, these paths ended
+# 0.2 and 1.1 ps short of hold at BC after routing, so these two units are
+# repaired with a wider margin.
 export SETUP_SLACK_MARGIN = 0
+ifneq ($(filter jsd_dma jsd_hbuf,$(UNIT)),)
+export HOLD_SLACK_MARGIN  = 25
+else
 export HOLD_SLACK_MARGIN  = 10
+endif
 
 # REPORTS
 export POST_FINAL_REPORT_TCL = $(CONFIG_DIR)/report_corners.tcl
