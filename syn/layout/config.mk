@@ -50,12 +50,11 @@ export CORE_MARGIN      = 25
 endif
 
 # TIMING REPAIR
-# jsd_dma (AXI read data) and jsd_hbuf (QR results) drive macro data pins
-# straight from their input ports. Repaired with 10 ps, these paths ended
-# 0.2 and 1.1 ps short of hold at BC after routing, so these two units are
-# repaired with a wider margin.
+# jsd_dma drives the data pins of its read buffer macros straight from the
+# AXI read data ports. Repaired with 10 ps, these paths ended 0.2 ps short of
+# hold at BC after routing, so that unit is repaired with 25 ps.
 export SETUP_SLACK_MARGIN = 0
-ifneq ($(filter jsd_dma jsd_hbuf,$(UNIT)),)
+ifeq ($(UNIT),jsd_dma)
 export HOLD_SLACK_MARGIN  = 25
 else
 export HOLD_SLACK_MARGIN  = 10
