@@ -336,8 +336,9 @@ Layout results
 
 Each unit was laid out alone with ``make pnr-layout UNIT=<unit> JOBS=3``,
 the layout step of ``make pnr`` (``VARIANT=stream`` for ``jsd_sif``), with 3
-cores each and at most two units at a time. Every layout in the table was
-made on the RTL of this round and the synthesis script that reads the
+cores each and at most two units at a time (three, once, for under a
+minute). Every layout in the table was
+made on the final RTL of this round and the synthesis script that reads the
 ASAP7 LEF, with the config and macro placement described above. Cells are
 counted after layout without fillers and taps, and macros are counted among
 them. Slacks are in ps, setup and hold at each corner, and the skew is that
@@ -357,44 +358,64 @@ of the final clock tree without the clock uncertainty.
      - Time (s)
      - Result
    * - ``jsd_csr``
-     - 10,278 (1)
-     - 21,623
-     - 10,887 of 10,887
+     - 10,398 (1)
+     - 21,635
+     - 11,007 of 11,007
      - 0
-     - 285.8 / 45.3
-     - 396.8 / 23.8
-     - 20.8
-     - 232
+     - 263.7 / 43.1
+     - 384.6 / 24.0
+     - 23.1
+     - 49
+     - passed
+   * - ``jsd_disp``
+     - 34,787 (0)
+     - 12,067
+     - 37,087 of 37,087
+     - 0
+     - 105.5 / 26.0
+     - 313.2 / 13.8
+     - 23.4
+     - 159
      - passed
    * - ``jsd_dma``
-     - 35,694 (10)
+     - 35,947 (10)
      - 39,728
-     - 37,010 of 37,010
+     - 37,263 of 37,263
      - 0
-     - 245.4 / 32.8
-     - 369.3 / 7.9
-     - 34.8
-     - 329
+     - 247.7 / 38.6
+     - 371.3 / 16.2
+     - 26.7
+     - 65
+     - passed
+   * - ``jsd_eng`` (one of 12)
+     - 184,173 (21)
+     - 116,082
+     - 192,245 of 192,245
+     - 0
+     - 293.7 / 38.2
+     - 395.9 / 12.6
+     - 33.8
+     - 498
      - passed
    * - ``jsd_hbuf``
-     - 26,916 (18)
+     - 28,398 (18)
      - 117,174
-     - 34,964 of 34,964
+     - 36,446 of 36,446
      - 0
-     - 698.0 / 46.1
-     - 1,174.6 / 5.9
-     - 37.4
-     - 231
-     - passed
+     - 693.9 / 34.2
+     - 1,175.9 / -1.1
+     - 38.4
+     - 285
+     - failed, negative hold slack at BC
    * - ``jsd_qhy``
-     - 86,416 (8)
+     - 87,004 (8)
      - 66,145
-     - 95,849 of 95,849
+     - 96,437 of 96,437
      - 0
-     - 620.6 / 23.6
-     - 1,152.7 / 3.7
-     - 35.5
-     - 587
+     - 625.7 / 30.3
+     - 1,152.8 / 9.2
+     - 30.0
+     - 222
      - passed
    * - ``jsd_rob``
      - 87,926 (12)
@@ -404,307 +425,49 @@ of the final clock tree without the clock uncertainty.
      - 710.5 / 14.9
      - 1,174.1 / 1.8
      - 26.9
-     - 517
+     - 167
      - passed
    * - ``jsd_sif`` (stream)
-     - 20,634 (6)
+     - 21,161 (6)
      - 27,396
-     - 21,446 of 21,446
+     - 21,973 of 21,973
      - 0
-     - 279.0 / 35.5
-     - 388.2 / 14.1
-     - 49.0
-     - 91
+     - 280.0 / 39.6
+     - 388.9 / 13.4
+     - 27.8
+     - 49
      - passed
 
 Every layout made with the final macro placement routed with no violation,
-on every unit. ``jsd_dma`` and ``jsd_rob``, which failed in the
-channels between their register files before, now have three columns each,
-with 38 to 40 um (``jsd_dma``) and 60 um (``jsd_rob``) of cells in front of
-each column of pins.
+on every unit. ``jsd_dma`` and ``jsd_rob``, which failed in the channels
+between their register files before, now have three columns each, with 38
+to 40 um (``jsd_dma``) and 60 um (``jsd_rob``) of cells in front of each
+column of pins.
+
+``jsd_hbuf`` fails hold at BC by 1.1 ps. Its worst paths run from the
+``i_qout`` input ports, through the port buffers, straight into the data
+pins of the R store macros, whose hold time is 50 ps. Hold repair inserted
+4,918 buffers after the clock tree and 1,987 after global routing, and the
+paths still ended short after detailed routing and extraction. A second
+try with a hold margin of 25 ps in place of 10 ps ended at -1.8 ps, so the
+config keeps 10 ps for it. A change to ``jsd_hbuf`` that registers the QR
+result before it writes the macros had not landed, and would remove these
+paths.
+
+``jsd_dma`` failed hold at BC by 0.2 ps in the same way with 10 ps, on the
+``i_axi_rdata`` ports into its read buffer macros, and passed with the
+margin of 25 ps that the config gives it with its reason.
+
+With the tree built to 50 ps, ``jsd_sif`` came out at 49.0 ps, and at
+51.0 ps on the stream RTL before its 64-entry y queue, which the skew check
+failed. Built to 40 ps the same netlist came out at 27.8 ps, so every
+layout in the table was made with the tree built to 40 ps.
 
 The times are wall-clock on a shared machine with 8 cores, whose load
-average stayed between about 30 and 40 during these runs, so they compare
-poorly between units.
-
-``jsd_hbuf`` missed hold by 306.8 ps (WC) and 137.5 ps (BC) in an earlier
-round, before the port delays took the reference register and the tree got
-its skew bound. Its tree then reached the macros 213 to 518 ps after the
-clock pin, while most registers were clocked at about 500 ps.
-
-``jsd_sif`` passed with a tree skew of 49.0 ps, 1 ps inside the bound, which
-the clock tree step does not hold with any margin. The same stream netlist
-laid out with the tree built to 40 ps (``CTS_ARGS="-max_skew 40"`` given on
-the command line) came out at 27.8 ps and passed as well. A run on the
-stream RTL before its 64-entry y queue failed the skew check with 51.0 ps
-and nothing else, the only layout of this round that the check failed.
-
-``jsd_eng`` and ``jsd_disp`` have no layout on the final RTL of this round,
-because their changes of this round had not landed in time. On the RTL before those
-changes, with the same config and script, both passed with
-``make pnr-layout UNIT=<unit> JOBS=3``. These figures are not results of the
-final RTL:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Cells (macros)
-     - Die (um²)
-     - Nets routed
-     - Router violations
-     - WC setup / hold
-     - BC setup / hold
-     - Skew (ps)
-     - Time (s)
-   * - ``jsd_disp``
-     - 34,813 (0)
-     - 12,053
-     - 37,102 of 37,102
-     - 0
-     - 106.0 / 25.8
-     - 312.8 / 16.1
-     - 23.5
-     - 228
-   * - ``jsd_eng`` (one of 12)
-     - 186,868 (21)
-     - 116,786
-     - 195,025 of 195,025
-     - 0
-     - 295.4 / 37.9
-     - 396.0 / 12.2
-     - 36.8
-     - 585
+average fell from about 40 to 15 during these runs, so they compare poorly
+between units.
 
 ``jsd_qrd`` is laid out by part, in its own subsection.
-
-Synthesis and layout timing
----------------------------
-
-Synthesis and layout disagreed by several hundred picoseconds, in both
-directions. In earlier runs the engine missed by 183.8 ps in synthesis and met
-by 242.8 ps when routed, and the QR met by 78.5 ps in synthesis and missed by
-462.3 ps after global routing. We traced the gap on four units under the LEF
-settings above. Each was synthesized with ``make synth-units`` and its netlist
-laid out by the stock flow with the committed config, as ``make pnr`` runs it,
-on 2 cores: ``jsd_csr`` to the end and the other three to global routing. The
-layout figures are the flow's own worst slack in each stage report (WC
-corner). Single endpoints were timed by hand with the flow's timer on each
-stage's database, with the flow's settings. Up to placement the layout takes
-the clock as ideal, and from placement on it times wires by its placement
-estimate.
-
-Both timers read the same Liberty views and agree when wires are left out.
-On the engine's netlist before the LEF change, the synthesis report with
-every wire load taken out and the layout's timer before the floorplan both
-give +331.4 ps. Every difference below comes from wires, from the buffers
-and sizes that layout adds, and from the clock tree.
-
-Reading the LEF and the RC figures changed these figures of the estimate,
-and no other. They are the same in every unit and in the full run.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Figure
-     - Without LEF
-     - With LEF and RC
-   * - Wire capacitance (fF/um)
-     - 0.160
-     - 0.173
-   * - Wire resistance (kohm/um)
-     - 0.057
-     - 0.032
-   * - Wire load per sink (fF)
-     - 0.177
-     - 0.192
-   * - Wire load per um of rough placement (fF)
-     - 0.149
-     - 0.162
-
-The runs without LEF were made with the previous synthesis script on the same
-RTL. ``jsd_csr`` went from +108.4 to +104.8 ps, ``jsd_eng`` from -70.1 to
--10.7 ps, ``jsd_hbuf`` from +462.8 to -41.6 ps and ``jsd_qrd`` from +78.5 to
-+9.0 ps. Worst setup slack of each stage, in ps:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Synthesis
-     - Synthesis estimate
-     - Floorplan
-     - Placement
-     - Clock tree
-     - Global routing
-     - Routed
-   * - ``jsd_csr``
-     - +104.8
-     - +8.2
-     - +227.6
-     - +202.6
-     - +239.9
-     - +251.7
-     - +264.4
-   * - ``jsd_eng``
-     - -10.7
-     - +0.1
-     - +347.8
-     - +118.9
-     - +157.0
-     - +230.1
-     - not run
-   * - ``jsd_hbuf``
-     - -41.6
-     - +659.8
-     - +266.1
-     - +558.5
-     - +623.8
-     - +640.7
-     - not run
-   * - ``jsd_qrd``
-     - +9.0
-     - +1.0
-     - +443.2
-     - -343.7
-     - -15.9
-     - +116.3
-     - not run
-
-The floorplan figure of ``jsd_qrd`` follows the flow's first timing repair,
-which sized up the drivers of its widest nets. Before it, with these nets as
-synthesis left them, the layout's timer gave -2,419.3 ps. The other units
-needed no repair there.
-
-The same endpoints in both timers, in ps:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Endpoint (start)
-     - Synthesis
-     - Floorplan
-     - Placement
-     - Clock tree
-   * - ``jsd_csr``
-     - ``o_irq`` (``i_rst_n``)
-     - +104.8
-     - +227.6
-     - +282.4
-     - +287.8
-   * - ``jsd_csr``
-     - ``count_r[162]`` (``i_perf_visit[0]``)
-     - +149.5
-     - +311.8
-     - +202.6
-     - +241.9
-   * - ``jsd_eng``
-     - ``u_llr.s2_cand_gate_r[17]`` (``u_slice.s1_diag_r[2]``)
-     - -10.7
-     - +380.0
-     - +445.5
-     - +346.9
-   * - ``jsd_eng``
-     - ``u_pen.level_r[2413]`` (``u_calc.o_s4_cost[24]``)
-     - -7.7
-     - +486.6
-     - +501.4
-     - +543.6
-   * - ``jsd_eng``
-     - ``u_calc.o_s3_child_u[29]`` (``s2_u_neg_r[12]``)
-     - +9.1
-     - +431.6
-     - +247.6
-     - +191.1
-   * - ``jsd_eng``
-     - ``o_res_valid`` (``i_rst_n``)
-     - +353.8
-     - +400.0
-     - +118.9
-     - +157.0
-   * - ``jsd_hbuf``
-     - ``ready_r[49]`` (``i_qout[4832]``)
-     - -41.6
-     - +309.5
-     - +1,058.6
-     - +1,078.2
-   * - ``jsd_hbuf``
-     - ``u_stage.room_r``
-     - +506.7
-     - +696.3
-     - +558.5
-     - +623.8
-   * - ``jsd_qrd``
-     - ``exponent_r[0][0]`` (``u_load.place_first_r``)
-     - +9.0
-     - +985.8
-     - +498.9
-     - +493.7
-   * - ``jsd_qrd``
-     - ``o_qout[1135]`` (``out_tag_r[1]``)
-     - +641.7
-     - +888.8
-     - -343.7
-     - +595.6
-   * - ``jsd_qrd``
-     - ``o_qout_valid`` (``i_rst_n``)
-     - +436.1
-     - +449.9
-     - -142.5
-     - -15.9
-
-What we read from these runs:
-
-- The synthesis report is pessimistic by 100 to 550 ps on the paths that it
-  rates worst inside a unit. Its wire grows with a net's fan-out and with the
-  area of the whole netlist, while the adder chains and compares that it rates
-  worst are placed close together. The 63 endpoints of the engine that miss in
-  synthesis (the slice compares into the candidate gates of ``jsd_llr``, the
-  cost into the enumerator's level state) keep +282.7 to +543.6 ps after the
-  clock tree.
-- It is optimistic where layout spreads logic or pins over a large die. The
-  QR's die is 651 um a side because of its 145 macros, and its 4,845-bit
-  output bus leaves from a select on ``out_tag_r``. After placement 64
-  endpoints miss, all output ports (63 bits of ``o_qout`` and
-  ``o_qout_valid``), down to -343.7 ps, where synthesis gives every bit of
-  ``o_qout`` +388.5 ps or more. Every register and macro endpoint of the QR
-  keeps +347.8 ps or more. The repair in the clock tree step (1,277 buffers,
-  5,698 cells resized) takes every bit of ``o_qout`` back above +292 ps, and
-  after global routing the QR has no negative endpoint (+116.3 ps, on
-  ``o_qout_valid`` from the reset input). The earlier -462.3 ps was on the
-  netlist made without LEF, which we did not lay out again. The engine's
-  path from the reset input to ``o_res_valid`` also loses 235 ps against
-  synthesis once it is placed.
-- Where synthesis leaves a wide net to layout, its report times that net
-  unbuffered. In ``jsd_hbuf`` an AND3 drives 36 pins, mostly macro
-  addresses, which the report rates at -41.6 ps and layout, once it has
-  buffered the net, at +1,058.6 ps. The estimate counts the buffers and gives
-  +659.8 ps.
-- The estimate keeps almost no slack in most units, because the synthesis
-  spends what is left on area, so it does not rank paths either.
-
-The engines' worst slacks are -131.0 to -309.8 ps in the full run and -10.7 ps
-alone, although the logic is the same. The netlists built in the full run are
-not slower: without wires its twelve engines time at +297.4 to +398.4 ps, and
-the engine alone at +347.8 ps. The loss is the report's wire, which follows
-the area of the whole netlist (476,616 um² in the full run, 25,120 um² for one
-engine). We read the engine's netlist of the run without LEF back as written
-and timed it without a new synthesis. The slice compares into the candidate
-gates gave -71.8 ps alone, -157.1 ps as one of four copies in one netlist and
--176.3 ps as one of sixteen (402,214 um², close to the full run). The full
-run's estimate uses the same figures as the unit's, the reach of inputs across
-the die (0.9) included, and only its clock tree is deeper (321 ps against 240
-ps). Its latest paths lie in the engines' result buffers, with 0.8 to 5.0 ps
-to spare. The reach is therefore not the cause.
-
-We keep the LEF and the RC figures, which set the estimate from the PDK, and
-change no figure of the estimate. Each unit is laid out alone, so the unit
-runs of ``make synth-units`` are the synthesis figures that compare with
-layout, and the per-instance slacks of ``make synth`` carry the extra wire of
-the full area. Timing is signed off in layout. The synthesis targets still
-fail on a negative slack, and their misses are listed as known issues with
-the layout figure beside them where we have one.
 
 Equivalence and netlist test results
 ------------------------------------
@@ -712,11 +475,12 @@ Equivalence and netlist test results
 Each unit's synthesized and routed netlists were proved against its RTL by
 ``make pnr-equiv UNIT=<unit>`` (``VARIANT=stream`` for ``jsd_sif``, and
 ``NETLIST=synth`` or ``NETLIST=routed`` where one of them was run alone), on
-the same netlists as the layout table above. The checker
-ran with one thread (``EQUIV_THREADS=1``), and times are wall-clock under
-a load average of 20 to 40. Every proof in the table treats the x of a
-default branch in the RTL as a don't-care, and pairs registers by their
-function (``mode: replace``), so the RTL may start in any state.
+the same netlists as the layout table above. The checker ran with one
+thread (``EQUIV_THREADS=1``), two for ``jsd_eng``, and times are wall-clock
+under a load average of 15 to 40. Every proof pairs registers by their
+function (``mode: replace``), so the RTL may start in any state, and every
+proof but those of ``jsd_eng``, whose RTL has no such x, treats the x of a
+default branch in the RTL as a don't-care.
 
 .. list-table::
    :header-rows: 1
@@ -725,33 +489,36 @@ function (``mode: replace``), so the RTL may start in any state.
      - Synthesized netlist
      - Routed netlist
    * - ``jsd_csr``
-     - proved, 22 s
-     - proved, 27 s
+     - proved, 7 s
+     - proved, 7 s
+   * - ``jsd_disp``
+     - proved, 20 s
+     - proved, 13 s
    * - ``jsd_dma``
-     - proved, 91 s
-     - proved, 133 s
+     - proved, 53 s
+     - proved, 27 s
+   * - ``jsd_eng``
+     - proved, 210 s
+     - proved, 202 s
    * - ``jsd_hbuf``
-     - proved, 29 s
-     - proved, 25 s
+     - proved, 8 s
+     - proved, 28 s
    * - ``jsd_qhy``
-     - proved, 315 s
-     - proved, 162 s
+     - proved, 101 s
+     - proved, 116 s
    * - ``jsd_rob``
-     - proved, 146 s
-     - proved, 298 s
+     - proved, 65 s
+     - proved, 109 s
    * - ``jsd_sif`` (stream)
-     - proved, 22 s
-     - proved, 23 s
+     - proved, 11 s
+     - proved, 10 s
 
-``jsd_eng`` and ``jsd_disp`` have no proof on the final RTL of this round
-(see the layout results). On the RTL before their changes, both netlists
-of ``jsd_disp`` proved (69 s synthesized, 32 s routed), and both of
-``jsd_eng`` proved with two threads (438 s and 450 s, run side by side),
-with no x in its RTL to relax. ``jsd_qrd`` is proved by part, in its own
-subsection.
+The routed netlist of ``jsd_hbuf`` is that of its layout in the table,
+which fails hold. ``jsd_qrd`` is proved by part, in its own subsection.
 
 ``make pnr-netlist JOBS=3`` (mm) passed with the synthesis script that reads
-the LEF, on the RTL before this round's engine and dispatcher changes: the
+the LEF, on the RTL before this round's engine and dispatcher changes, and
+was not run again on the final RTL: the
 one-engine top (855,128 cells, 194,439 registers, synthesized in 130 s) ran
 ``back_to_back`` in 24 s and the reset check in 9 s.
 ``make pnr-netlist VARIANT=stream`` passed on the stream top with the
@@ -771,8 +538,8 @@ Not run
   clock tree came out with 93.1 ps of skew, over the 50 ps bound, which the
   layout tool let pass. An earlier run was stopped in global placement so
   that the smaller units could use its share of the machine.
-- Layout and equivalence of ``jsd_eng`` and ``jsd_disp`` on the final RTL
-  of this round.
+- A layout of ``jsd_hbuf`` that meets hold at BC (see the layout results).
+- ``make pnr-netlist`` (mm) on the final RTL of this round.
 - Hold timing in synthesis, which the synthesis tool does not check. Hold is
   only timed in layout.
 - ``make synth VARIANT=stream``.
