@@ -224,3 +224,6 @@ coverage:
 
 # EQUIVALENCE AND NETLIST TEST
 include syn/signoff.mk
+
+# SORTED QR BY PART
+include syn/qrd.mk

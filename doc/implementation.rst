@@ -467,7 +467,354 @@ The times are wall-clock on a shared machine with 8 cores, whose load
 average fell from about 40 to 15 during these runs, so they compare poorly
 between units.
 
-``jsd_qrd`` is laid out by part, in its own subsection.
+Sorted QR layout by part
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``jsd_qrd`` is laid out by part. ``make qrd-synth`` synthesizes it once
+with ``jsd_qrd_load`` and ``jsd_qrd_step`` kept as modules with the ports
+of their text and cuts the loader and the four steps (P = 0 to 3) out of
+that netlist. ``make qrd-pnr`` (``PART=...`` for some) lays out each
+of them alone from the common config and SDC, and checks it with
+``check_layout.py`` as ``make pnr`` does. The top of the unit (tags, row
+stores and output, 59,427 cells and 80 macros) is not laid out, because
+the flow cannot take a netlist whose steps are modules without a layout
+view. We chose parts because the whole unit, at 566,912 cells after global
+routing, had not finished in its earlier run, while a step of 148,814 cells
+took 13 minutes.
+
+The first try used the config as it was then. Step 0 ended detailed
+routing with 548 violations, all on M4, V4 and M5 at the pin edges of its
+``fakeregfile_128x64`` macros, 120 of them shorts, so extraction refused
+the layout. After global routing its worst setup slack was -186.8 ps, on
+the path from ``i_next_free_cols`` through the choice of the next matrix to
+``o_reserve_cols``, which had only the 20% of the period that the SDC
+leaves between an input and an output. That path was moved behind a
+register in the RTL (see "Sorted QR (jsd_qrd)", section "Stage timing"),
+and every part was laid out again with a 6 um macro halo given on the
+command line (``QRD_LAYOUT_ARGS='MACRO_PLACE_HALO="6 6"'``), as in the
+``jsd_rob`` trial. The loader passed, and every step failed in detailed
+routing (step 0 with 1,296 violations, step 1 with 756, step 2 with 339
+and step 3 with 322), on M4 at the pin edges of some of its
+``fakeregfile_128x64`` macros, while setup and hold were met after global
+routing.
+
+The parts were then laid out a third time with the config's own macro
+placement (``syn/layout/place_macros.tcl``, columns off the core edge with
+the pins clear of M3 and M5 tracks) and its 2 um halo, with no setting of
+our own, 3 cores each. These are the results, from ``make qrd-pnr``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Cells (macros)
+     - Die (um²)
+     - Nets routed
+     - Router violations
+     - WC setup / hold
+     - BC setup / hold
+     - Clock skew (ps)
+     - Time (s)
+     - Result
+   * - ``jsd_qrd_load``
+     - 35,225 (0)
+     - 12,939
+     - 36,911 of 36,911
+     - 0
+     - +254.7 / +28.6
+     - +414.6 / +12.8
+     - 24.4
+     - 141
+     - passed
+   * - step 0
+     - 159,924 (29)
+     - 129,514
+     - 191,957 of 191,957
+     - 0
+     - +186.5 / +29.7
+     - +936.7 / +6.2
+     - 29.5
+     - 310
+     - passed
+   * - step 1
+     - 119,960 (22)
+     - 101,106
+     - 143,558 of 143,558
+     - 0
+     - +239.1 / +31.7
+     - +943.6 / +1.2
+     - 35.2
+     - 159
+     - passed
+   * - step 2
+     - 90,026 (9)
+     - 77,752
+     - 104,777 of 104,777
+     - 0
+     - +216.0 / +30.2
+     - +932.0 / +9.2
+     - 31.1
+     - 139
+     - passed
+   * - step 3
+     - 42,826 (5)
+     - 43,796
+     - 49,211 of 49,211
+     - 0
+     - +317.6 / +36.7
+     - +975.1 / +11.4
+     - 53.8
+     - 100
+     - failed, clock skew over 50 ps
+
+Step 3 routes clean and meets timing at both corners, but its clock tree
+skews 53.8 ps, over the 50 ps bound, though the clock tree step was given
+that bound. Its worst pair is a register at 227.8 ps against the write
+clock pin of a buffer macro at 166.9 ps. The skew is a matter of the
+clock tree settings, not of the RTL, and is left with the config.
+
+To read the unit's own paths we also ran the whole unit, from its flat
+netlist of ``make synth-units UNIT=jsd_qrd``, to global routing (the flow's
+``grt`` target, 17 minutes with 3 cores), with the SDC and the config as it
+was before its macro placement script. It had 575,620 instances (145
+macros) on a die of 424,781 um², and met setup by 176.7 ps (``i_rst_n`` to
+``o_qout_valid``, and 316.9 ps between registers, in the loader's norm sum)
+and hold by 10.2 ps at WC, against -462.3 ps in the earlier run. Between
+the two runs the RTL got its border registers and the synthesis began to
+read the LEFs, and we have not measured which of the two closed the gap.
+The whole unit was not taken further. Its clock tree spanned 44.5 ps
+between the two pins of its worst pair, which the flow's ``setup skew``
+line gives as 89.6 ps because it adds the 50 ps setup uncertainty, less the
+reconvergence pessimism. The 93.1 ps of the earlier run may have been read
+from that line too, which we have not checked.
+
+Synthesis and layout timing
+---------------------------
+
+Synthesis and layout disagreed by several hundred picoseconds, in both
+directions. In earlier runs the engine missed by 183.8 ps in synthesis and met
+by 242.8 ps when routed, and the QR met by 78.5 ps in synthesis and missed by
+462.3 ps after global routing. We traced the gap on four units under the LEF
+settings above. Each was synthesized with ``make synth-units`` and its netlist
+laid out by the stock flow with the committed config, as ``make pnr`` runs it,
+on 2 cores: ``jsd_csr`` to the end and the other three to global routing. The
+layout figures are the flow's own worst slack in each stage report (WC
+corner). Single endpoints were timed by hand with the flow's timer on each
+stage's database, with the flow's settings. Up to placement the layout takes
+the clock as ideal, and from placement on it times wires by its placement
+estimate.
+
+Both timers read the same Liberty views and agree when wires are left out.
+On the engine's netlist before the LEF change, the synthesis report with
+every wire load taken out and the layout's timer before the floorplan both
+give +331.4 ps. Every difference below comes from wires, from the buffers
+and sizes that layout adds, and from the clock tree.
+
+Reading the LEF and the RC figures changed these figures of the estimate,
+and no other. They are the same in every unit and in the full run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Without LEF
+     - With LEF and RC
+   * - Wire capacitance (fF/um)
+     - 0.160
+     - 0.173
+   * - Wire resistance (kohm/um)
+     - 0.057
+     - 0.032
+   * - Wire load per sink (fF)
+     - 0.177
+     - 0.192
+   * - Wire load per um of rough placement (fF)
+     - 0.149
+     - 0.162
+
+The runs without LEF were made with the previous synthesis script on the same
+RTL. ``jsd_csr`` went from +108.4 to +104.8 ps, ``jsd_eng`` from -70.1 to
+-10.7 ps, ``jsd_hbuf`` from +462.8 to -41.6 ps and ``jsd_qrd`` from +78.5 to
++9.0 ps. Worst setup slack of each stage, in ps:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Synthesis
+     - Synthesis estimate
+     - Floorplan
+     - Placement
+     - Clock tree
+     - Global routing
+     - Routed
+   * - ``jsd_csr``
+     - +104.8
+     - +8.2
+     - +227.6
+     - +202.6
+     - +239.9
+     - +251.7
+     - +264.4
+   * - ``jsd_eng``
+     - -10.7
+     - +0.1
+     - +347.8
+     - +118.9
+     - +157.0
+     - +230.1
+     - not run
+   * - ``jsd_hbuf``
+     - -41.6
+     - +659.8
+     - +266.1
+     - +558.5
+     - +623.8
+     - +640.7
+     - not run
+   * - ``jsd_qrd``
+     - +9.0
+     - +1.0
+     - +443.2
+     - -343.7
+     - -15.9
+     - +116.3
+     - not run
+
+The floorplan figure of ``jsd_qrd`` follows the flow's first timing repair,
+which sized up the drivers of its widest nets. Before it, with these nets as
+synthesis left them, the layout's timer gave -2,419.3 ps. The other units
+needed no repair there.
+
+The same endpoints in both timers, in ps:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Endpoint (start)
+     - Synthesis
+     - Floorplan
+     - Placement
+     - Clock tree
+   * - ``jsd_csr``
+     - ``o_irq`` (``i_rst_n``)
+     - +104.8
+     - +227.6
+     - +282.4
+     - +287.8
+   * - ``jsd_csr``
+     - ``count_r[162]`` (``i_perf_visit[0]``)
+     - +149.5
+     - +311.8
+     - +202.6
+     - +241.9
+   * - ``jsd_eng``
+     - ``u_llr.s2_cand_gate_r[17]`` (``u_slice.s1_diag_r[2]``)
+     - -10.7
+     - +380.0
+     - +445.5
+     - +346.9
+   * - ``jsd_eng``
+     - ``u_pen.level_r[2413]`` (``u_calc.o_s4_cost[24]``)
+     - -7.7
+     - +486.6
+     - +501.4
+     - +543.6
+   * - ``jsd_eng``
+     - ``u_calc.o_s3_child_u[29]`` (``s2_u_neg_r[12]``)
+     - +9.1
+     - +431.6
+     - +247.6
+     - +191.1
+   * - ``jsd_eng``
+     - ``o_res_valid`` (``i_rst_n``)
+     - +353.8
+     - +400.0
+     - +118.9
+     - +157.0
+   * - ``jsd_hbuf``
+     - ``ready_r[49]`` (``i_qout[4832]``)
+     - -41.6
+     - +309.5
+     - +1,058.6
+     - +1,078.2
+   * - ``jsd_hbuf``
+     - ``u_stage.room_r``
+     - +506.7
+     - +696.3
+     - +558.5
+     - +623.8
+   * - ``jsd_qrd``
+     - ``exponent_r[0][0]`` (``u_load.place_first_r``)
+     - +9.0
+     - +985.8
+     - +498.9
+     - +493.7
+   * - ``jsd_qrd``
+     - ``o_qout[1135]`` (``out_tag_r[1]``)
+     - +641.7
+     - +888.8
+     - -343.7
+     - +595.6
+   * - ``jsd_qrd``
+     - ``o_qout_valid`` (``i_rst_n``)
+     - +436.1
+     - +449.9
+     - -142.5
+     - -15.9
+
+What we read from these runs:
+
+- The synthesis report is pessimistic by 100 to 550 ps on the paths that it
+  rates worst inside a unit. Its wire grows with a net's fan-out and with the
+  area of the whole netlist, while the adder chains and compares that it rates
+  worst are placed close together. The 63 endpoints of the engine that miss in
+  synthesis (the slice compares into the candidate gates of ``jsd_llr``, the
+  cost into the enumerator's level state) keep +282.7 to +543.6 ps after the
+  clock tree.
+- It is optimistic where layout spreads logic or pins over a large die. The
+  QR's die is 651 um a side because of its 145 macros, and its 4,845-bit
+  output bus leaves from a select on ``out_tag_r``. After placement 64
+  endpoints miss, all output ports (63 bits of ``o_qout`` and
+  ``o_qout_valid``), down to -343.7 ps, where synthesis gives every bit of
+  ``o_qout`` +388.5 ps or more. Every register and macro endpoint of the QR
+  keeps +347.8 ps or more. The repair in the clock tree step (1,277 buffers,
+  5,698 cells resized) takes every bit of ``o_qout`` back above +292 ps, and
+  after global routing the QR has no negative endpoint (+116.3 ps, on
+  ``o_qout_valid`` from the reset input). The earlier -462.3 ps was on the
+  netlist made without LEF, which we did not lay out again. The engine's
+  path from the reset input to ``o_res_valid`` also loses 235 ps against
+  synthesis once it is placed.
+- Where synthesis leaves a wide net to layout, its report times that net
+  unbuffered. In ``jsd_hbuf`` an AND3 drives 36 pins, mostly macro
+  addresses, which the report rates at -41.6 ps and layout, once it has
+  buffered the net, at +1,058.6 ps. The estimate counts the buffers and gives
+  +659.8 ps.
+- The estimate keeps almost no slack in most units, because the synthesis
+  spends what is left on area, so it does not rank paths either.
+
+The engines' worst slacks are -131.0 to -309.8 ps in the full run and -10.7 ps
+alone, although the logic is the same. The netlists built in the full run are
+not slower: without wires its twelve engines time at +297.4 to +398.4 ps, and
+the engine alone at +347.8 ps. The loss is the report's wire, which follows
+the area of the whole netlist (476,616 um² in the full run, 25,120 um² for one
+engine). We read the engine's netlist of the run without LEF back as written
+and timed it without a new synthesis. The slice compares into the candidate
+gates gave -71.8 ps alone, -157.1 ps as one of four copies in one netlist and
+-176.3 ps as one of sixteen (402,214 um², close to the full run). The full
+run's estimate uses the same figures as the unit's, the reach of inputs across
+the die (0.9) included, and only its clock tree is deeper (321 ps against 240
+ps). Its latest paths lie in the engines' result buffers, with 0.8 to 5.0 ps
+to spare. The reach is therefore not the cause.
+
+We keep the LEF and the RC figures, which set the estimate from the PDK, and
+change no figure of the estimate. Each unit is laid out alone, so the unit
+runs of ``make synth-units`` are the synthesis figures that compare with
+layout, and the per-instance slacks of ``make synth`` carry the extra wire of
+the full area. Timing is signed off in layout. The synthesis targets still
+fail on a negative slack, and their misses are listed as known issues with
+the layout figure beside them where we have one.
 
 Equivalence and netlist test results
 ------------------------------------
@@ -526,6 +873,52 @@ one-engine top (855,128 cells, 194,439 registers, synthesized in 130 s) ran
 synthesized in 282 s with 3 threads) ran ``back_to_back`` in 22 s, with the
 same 1,002 cycles, 34 vectors and worst latencies as the RTL, and the reset
 check in 6 s, with all 7 control outputs known.
+
+Sorted QR proof by part
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``make qrd-equiv`` proves ``jsd_qrd`` by part, without ``SYNTH_PROVABLE``,
+so the proof costs no slack. The loader and each step are proved alone
+against their RTL (a step against ``jsd_qrd_step`` with its own ``P``), from
+the cut of the ``make qrd-synth`` netlist (``NETLIST=synth``) or from the
+part's final layout netlist (``NETLIST=routed``, the default). The top of
+the unit is proved from the synthesized netlist with the loader and the
+steps as black boxes in both the netlist and the reference
+(``tools/equiv_boxed.sh``), so together the proofs cover every cell of the
+unit. Each proof lets registers pair by function (``mode: replace``), and
+the proofs of the loader and the top treat the x of a default branch in
+the RTL as a don't-care. Times are wall-clock under a load average of
+about 40.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Synthesized netlist
+     - Routed netlist
+   * - ``jsd_qrd_load``
+     - proved, 59 s, x as don't-care
+     - proved, 24 s, x as don't-care
+   * - step 0
+     - proved, 373 s
+     - proved, 126 s
+   * - step 1
+     - proved, 269 s
+     - proved, 159 s
+   * - step 2
+     - proved, 226 s
+     - proved, 66 s
+   * - step 3
+     - proved, 82 s
+     - proved, 25 s
+   * - top, with the loader and steps as boxes
+     - proved, 133 s, x as don't-care
+     - not laid out
+
+The routed netlists are those of the third layouts in the table of "Sorted
+QR layout by part". The routed netlists of the second, failed layouts were
+proved as well (the loader in 109 s, step 0 in 142 s, step 1 in 332 s,
+step 2 in 240 s and step 3 in 123 s).
 
 Not run
 -------
