@@ -155,6 +155,93 @@ module jsd_eng_calc
     return full_add(e[0], e[1], e[2]);
   endfunction
 
+  // The child u is written out as a carry-save tree and a carry-select add
+  // of 8-bit blocks. Written as one sum of operators, synthesis built it
+  // with a ripple carry chain over 30 bits, which timed within 12 ps of the
+  // clock alone and missed by up to 147 ps in the full build.
+  localparam int unsigned BLOCK_W = 8;
+  localparam int unsigned BLOCKS = WIDE_W / BLOCK_W;
+
+  typedef wide_t [2*DIGITS-1:0] product_t;  // the operands of v x but its ones
+  typedef wide_t [2*(2*DIGITS)+4:0] u_ops_t;  // two products, partial sum, c L, -c, two ones
+
+  function automatic product_t product_terms(logic signed [R_W-1:0] v, sections_t neg,
+                                             sections_t neg3, sections_t three);
+    logic     [DIGITS-1:0][R_W-1:0] neg_bits;
+    logic     [DIGITS-1:0][R_W-1:0] neg3_bits;
+    logic     [DIGITS-1:0][R_W-1:0] three_bits;
+    product_t                       terms;
+    neg_bits   = spread(neg);
+    neg3_bits  = spread(neg3);
+    three_bits = spread(three);
+    for (int unsigned j = 0; j < DIGITS; j++) begin
+      terms[2*j]   = wide_t'($signed(v ^ neg_bits[j])) <<< (2 * j);
+      terms[2*j+1] = wide_t'($signed((v ^ neg3_bits[j]) & three_bits[j])) <<< (2 * j + 1);
+    end
+    return terms;
+  endfunction
+
+  // The ones of the inverted rows, from the copies of the lowest section
+  function automatic wide_t product_ones(logic [DIGITS-1:0] neg, logic [DIGITS-1:0] neg3,
+                                         logic [DIGITS-1:0] three);
+    wide_t ones;
+    ones = '0;
+    for (int unsigned j = 0; j < DIGITS; j++) begin
+      ones = ones | (wide_t'(neg[j]) << (2 * j)) | (wide_t'(neg3[j] && three[j]) << (2 * j + 1));
+    end
+    return ones;
+  endfunction
+
+  // The twelve product rows enter first and the partial sum one level
+  // later. The rows from registers (c L, -c and the ones) take their own
+  // two levels and join at the fourth.
+  function automatic pair_t reduce_u(u_ops_t ops);
+    pair_t [3:0] a;
+    pair_t [2:0] b;
+    pair_t [1:0] c;
+    pair_t [1:0] d;
+    pair_t       e;
+    pair_t       early;
+    for (int unsigned k = 0; k < 4; k++) begin
+      a[k] = full_add(ops[3*k], ops[3*k+1], ops[3*k+2]);
+    end
+    early = full_add(ops[13], ops[14], ops[15]);
+    early[1][0] = 1'b1;  // the one of -c
+    early = full_add(early[0], early[1], ops[16]);
+    b[0] = full_add(a[0][0], a[0][1], a[1][0]);
+    b[1] = full_add(a[1][1], a[2][0], a[2][1]);
+    b[2] = full_add(a[3][0], a[3][1], ops[12]);
+    c[0] = full_add(b[0][0], b[0][1], b[1][0]);
+    c[1] = full_add(b[1][1], b[2][0], b[2][1]);
+    d[0] = full_add(c[0][0], c[0][1], c[1][0]);
+    d[1] = full_add(c[1][1], early[0], early[1]);
+    e = full_add(d[0][0], d[0][1], d[1][0]);
+    return full_add(e[0], e[1], d[1][1]);
+  endfunction
+
+  // Sum and carry added in blocks, each block above the lowest formed for
+  // both carries in and chosen by the carry out of the block below.
+  function automatic wide_t select_add(pair_t sum);
+    wide_t                    out;
+    logic                     carry;
+    logic  [1:0]              chain;  // [1] for a carry in
+    logic  [1:0][BLOCK_W-1:0] bits;
+    carry = 1'b0;
+    for (int unsigned k = 0; k < BLOCKS; k++) begin
+      chain = 2'b10;
+      for (int unsigned i = 0; i < BLOCK_W; i++) begin
+        for (int unsigned c = 0; c < 2; c++) begin
+          bits[c][i] = sum[0][k*BLOCK_W+i] ^ sum[1][k*BLOCK_W+i] ^ chain[c];
+          chain[c] = (sum[0][k*BLOCK_W+i] & sum[1][k*BLOCK_W+i])
+                   | ((sum[0][k*BLOCK_W+i] | sum[1][k*BLOCK_W+i]) & chain[c]);
+        end
+      end
+      out[k*BLOCK_W+:BLOCK_W] = carry ? bits[1] : bits[0];
+      carry = carry ? chain[1] : chain[0];
+    end
+    return out;
+  endfunction
+
   // S2 COPIES AND GATES
   logic [1:0][DIGITS-1:0] s2_neg_r;  // [1] in-phase, digit below 0
   logic [1:0][DIGITS-1:0] s2_three_r;  // digit of magnitude 3
@@ -252,8 +339,10 @@ module jsd_eng_calc
     logic [1:0][SECTIONS-1:0][1:0][DIGITS-1:0] u_flip3;
     logic [SECTIONS-1:0][1:0][DIGITS-1:0] u_sign;  // of the product with Im R
     logic [SECTIONS-1:0][1:0][DIGITS-1:0] u_sign3;
-    wide_t [1:0] u_re;  // the products of the child u
-    wide_t [1:0] u_im;
+    sections_t [1:0][1:0] u_neg;  // [component][1] times Re R
+    sections_t [1:0][1:0] u_neg3;
+    sections_t [1:0][1:0] u_three;
+    u_ops_t u_ops;
     wide_t b;
     wide_t residual;
     wide_t plus;  // e + 8
@@ -346,17 +435,29 @@ module jsd_eng_calc
     end
 
     // u of the child, as its own sum rather than from the child's partial sum
-    u_re[1] = times_level(r_child.re, sections(u_flip[1], 1), sections(u_flip3[1], 1),
-                          sections(s2_u_three_r[1], 1));
-    u_im[1] = times_level(r_child.im, sections(u_sign, 0), sections(u_sign3, 0),
-                          sections(s2_u_three_r[0], 0));
-    u_re[0] = times_level(r_child.re, sections(u_flip[1], 0), sections(u_flip3[1], 0),
-                          sections(s2_u_three_r[1], 0));
-    u_im[0] = times_level(r_child.im, sections(u_flip[0], 1), sections(u_flip3[0], 1),
-                          sections(s2_u_three_r[0], 1));
+    u_neg[1][1]   = sections(u_flip[1], 1);
+    u_neg3[1][1]  = sections(u_flip3[1], 1);
+    u_three[1][1] = sections(s2_u_three_r[1], 1);
+    u_neg[1][0]   = sections(u_sign, 0);
+    u_neg3[1][0]  = sections(u_sign3, 0);
+    u_three[1][0] = sections(s2_u_three_r[0], 0);
+    u_neg[0][1]   = sections(u_flip[1], 0);
+    u_neg3[0][1]  = sections(u_flip3[1], 0);
+    u_three[0][1] = sections(s2_u_three_r[1], 0);
+    u_neg[0][0]   = sections(u_flip[0], 1);
+    u_neg3[0][0]  = sections(u_flip3[0], 1);
+    u_three[0][0] = sections(s2_u_three_r[0], 1);
     for (int unsigned d = 0; d < 2; d++) begin
-      s2_child_u[d] = wide_t'($signed(u_row[d])) + u_re[d] + u_im[d] + wide_t'(s2_child_shift_r) -
-          wide_t'(i_s2_child_diag);
+      u_ops = {
+        product_ones(u_neg[d][0][0], u_neg3[d][0][0], u_three[d][0][0]),
+        product_ones(u_neg[d][1][0], u_neg3[d][1][0], u_three[d][1][0]),
+        ~wide_t'(i_s2_child_diag),
+        wide_t'(s2_child_shift_r),
+        wide_t'($signed(u_row[d])),
+        product_terms(r_child.im, u_neg[d][0], u_neg3[d][0], u_three[d][0]),
+        product_terms(r_child.re, u_neg[d][1], u_neg3[d][1], u_three[d][1])
+      };
+      s2_child_u[d] = select_add(reduce_u(u_ops));
     end
   end
 
