@@ -69,38 +69,11 @@ module jsd_eng_calc
     return out;
   endfunction
 
-  // v x for a level value x = sum of d_j 4^j with d_j in {-3, -1, 1, 3}.
-  // Each digit adds +-v and, for magnitude 3, +-2v. A negative term is v
-  // inverted and shifted, plus a one at its lowest place. The inversion is
-  // done at the width of v, so a sign never reaches the extended bits, and
-  // the ones fill one narrow operand. The products of a sum thus stay in
-  // its one adder tree. The signs of the 2v terms come from a copy of their
-  // own, and each section of v takes its signs from its own copy.
-  function automatic wide_t times_level(logic signed [R_W-1:0] v, sections_t neg, sections_t neg3,
-                                        sections_t three);
-    logic signed [   R_W-1:0]          once;
-    logic signed [   R_W-1:0]          twice;
-    logic        [DIGITS-1:0][R_W-1:0] neg_bits;
-    logic        [DIGITS-1:0][R_W-1:0] neg3_bits;
-    logic        [DIGITS-1:0][R_W-1:0] three_bits;
-    wide_t                             sum;
-    wide_t                             ones;
-    neg_bits = spread(neg);
-    neg3_bits = spread(neg3);
-    three_bits = spread(three);
-    sum = '0;
-    ones = '0;
-    for (int unsigned j = 0; j < DIGITS; j++) begin
-      once = v ^ neg_bits[j];
-      twice = (v ^ neg3_bits[j]) & three_bits[j];
-      sum = sum + (wide_t'(once) <<< (2 * j)) + (wide_t'(twice) <<< (2 * j + 1));
-      ones  = ones | (wide_t'(neg[0][j]) << (2 * j))
-            | (wide_t'(neg3[0][j] && three[0][j]) << (2 * j + 1));
-    end
-    return sum + ones;
-  endfunction
-
-  // The operands of v x as above, for a sum kept in carry-save form.
+  // Operands of v x for a level value x = sum of d_j 4^j with d_j in
+  // {-3, -1, 1, 3}. Each digit adds +-v and, for magnitude 3, +-2v. A
+  // negative term is v inverted, plus a one at its lowest place. Here the
+  // inversion is done at the full width and the ones are counted into one
+  // operand.
   typedef wide_t [2*DIGITS:0] terms_t;
   typedef wide_t [2*(2*DIGITS+1):0] row_t;  // a partial sum and two products
   typedef wide_t [1:0] pair_t;  // sum and carry
@@ -165,6 +138,10 @@ module jsd_eng_calc
   typedef wide_t [2*DIGITS-1:0] product_t;  // the operands of v x but its ones
   typedef wide_t [2*(2*DIGITS)+4:0] u_ops_t;  // two products, partial sum, c L, -c, two ones
 
+  // The same operands with the inversion at the width of v, so that a sign
+  // never reaches the extended bits and the ones fall on distinct places.
+  // The signs of the 2v terms come from a copy of their own, and each
+  // section of v takes its signs from its own copy.
   function automatic product_t product_terms(logic signed [R_W-1:0] v, sections_t neg,
                                              sections_t neg3, sections_t three);
     logic     [DIGITS-1:0][R_W-1:0] neg_bits;
@@ -240,6 +217,26 @@ module jsd_eng_calc
       carry = carry ? chain[1] : chain[0];
     end
     return out;
+  endfunction
+
+  // The residuals are written out the same way. Their product rows come
+  // from registers and are reduced first, and b from the stack read joins
+  // at the last level.
+  typedef wide_t [2*DIGITS+2:0] residual_ops_t;  // six product rows, ones, constant, b
+
+  function automatic pair_t reduce_residual(residual_ops_t ops, logic one);
+    pair_t [1:0] a;
+    pair_t [1:0] b;
+    pair_t       c;
+    pair_t       d;
+    a[0] = full_add(ops[0], ops[1], ops[2]);
+    a[1] = full_add(ops[3], ops[4], ops[5]);
+    b[0] = full_add(a[0][0], a[0][1], a[1][0]);
+    b[1] = full_add(a[1][1], ops[6], ops[7]);
+    b[1][1][0] = one;
+    c = full_add(b[0][0], b[0][1], b[1][0]);
+    d = full_add(c[0], c[1], b[1][1]);
+    return full_add(d[0], d[1], ops[8]);
   endfunction
 
   // S2 COPIES AND GATES
@@ -344,6 +341,12 @@ module jsd_eng_calc
     sections_t [1:0][1:0] u_three;
     u_ops_t u_ops;
     wide_t b;
+    sections_t plus_neg;
+    sections_t plus_neg3;
+    sections_t plus_three;
+    sections_t minus_neg;
+    sections_t minus_neg3;
+    sections_t minus_three;
     wide_t residual;
     wide_t plus;  // e + 8
     wide_t minus;  // 8 - e
@@ -393,26 +396,46 @@ module jsd_eng_calc
     // The residual is formed three times so that |e| + 8 needs no second add.
     for (int unsigned d = 0; d < 2; d++) begin
       b = wide_t'($signed(b_row[d]));
-      residual = b + times_level($signed(s2_diag_r), {SECTIONS{flip[d]}}, {SECTIONS{flip3[d]}},
-                                 {SECTIONS{s2_three_r[d]}});
-      plus = b + times_level($signed(s2_diag_r), {SECTIONS{flip[d]}}, {SECTIONS{flip3[d]}},
-                             {SECTIONS{s2_three_r[d]}}) + 8;
-      minus = 8 - b + times_level(
-        $signed(
-            s2_minus_diag_r
-        ),
-        sections(
-          s2_minus_neg_r, d
-        ),
-        sections(
-          s2_minus_neg3_r, d
-        ),
-        sections(
-          s2_minus_three_r, d)
+      plus_neg = {SECTIONS{flip[d]}};
+      plus_neg3 = {SECTIONS{flip3[d]}};
+      plus_three = {SECTIONS{s2_three_r[d]}};
+      minus_neg = sections(s2_minus_neg_r, d);
+      minus_neg3 = sections(s2_minus_neg3_r, d);
+      minus_three = sections(s2_minus_three_r, d);
+      residual = select_add(
+        reduce_residual(
+          {
+            b,
+            wide_t'(0),
+            product_ones(plus_neg[0], plus_neg3[0], plus_three[0]),
+            product_terms($signed(s2_diag_r), plus_neg, plus_neg3, plus_three)
+          },
+          1'b0)
+      );
+      plus = select_add(
+        reduce_residual(
+          {
+            b,
+            wide_t'(8),
+            product_ones(plus_neg[0], plus_neg3[0], plus_three[0]),
+            product_terms($signed(s2_diag_r), plus_neg, plus_neg3, plus_three)
+          },
+          1'b0)
+      );
+      // 8 - b as 8 + ~b + 1
+      minus = select_add(
+        reduce_residual(
+          {
+            ~b,
+            wide_t'(8),
+            product_ones(minus_neg[0], minus_neg3[0], minus_three[0]),
+            product_terms($signed(s2_minus_diag_r), minus_neg, minus_neg3, minus_three)
+          },
+          1'b1)
       );
       s2_plus[d] = plus;
       s2_minus[d] = minus;
-      s2_neg[d] = residual < 0;
+      s2_neg[d] = residual[WIDE_W-1];
     end
 
     // P - R x with R x = Re R xI - Im R xQ + i (Re R xQ + Im R xI). These
