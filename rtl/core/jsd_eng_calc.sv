@@ -264,9 +264,9 @@ module jsd_eng_calc
   (* keep *) logic [1:0][NT_MAX-1:0] s2_level_gate_r;
   logic [NT_MAX-1:0] s2_child_gate_r;
   // The word half of the level has a select copy per row and component,
-  // and the child's element of the word a gate per position.
+  // and the child's element of the word a gate per position and section.
   (* keep *) logic [WORD_ROWS-1:0][1:0] s2_half_r;
-  (* keep *) logic [1:0][1:0][WORD_ROWS-1:0] s2_word_gate_r;  // [1] real
+  (* keep *) logic [SECTIONS-1:0][1:0][1:0][WORD_ROWS-1:0] s2_word_gate_r;  // [section][1] real
 
   always_ff @(posedge i_clk) begin
     for (int unsigned d = 0; d < 2; d++) begin
@@ -304,7 +304,10 @@ module jsd_eng_calc
     for (int unsigned d = 0; d < 2; d++) begin
       for (int unsigned h = 0; h < 2; h++) begin
         for (int unsigned row = 0; row < WORD_ROWS; row++) begin
-          s2_word_gate_r[d][h][row] <= LEVEL_W'(row) == i_s1_child && i_s1_level[0] == 1'(h);
+          for (int unsigned section = 0; section < SECTIONS; section++) begin
+            s2_word_gate_r[section][d][h][row] <= LEVEL_W'(row) == i_s1_child
+                && i_s1_level[0] == 1'(h);
+          end
         end
       end
     end
@@ -388,8 +391,12 @@ module jsd_eng_calc
     // prepared, without the half select of the column.
     for (int unsigned h = 0; h < 2; h++) begin
       for (int unsigned row = 0; row < WORD_ROWS; row++) begin
-        r_child.re = r_child.re | (i_s2_word[h][row].re & {R_W{s2_word_gate_r[1][h][row]}});
-        r_child.im = r_child.im | (i_s2_word[h][row].im & {R_W{s2_word_gate_r[0][h][row]}});
+        for (int unsigned i = 0; i < R_W; i++) begin
+          r_child.re[i] = r_child.re[i]
+              | (i_s2_word[h][row].re[i] & s2_word_gate_r[i/SECTION_W][1][h][row]);
+          r_child.im[i] = r_child.im[i]
+              | (i_s2_word[h][row].im[i] & s2_word_gate_r[i/SECTION_W][0][h][row]);
+        end
       end
     end
 
