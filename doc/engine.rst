@@ -111,7 +111,16 @@ The stages come to about two adds as follows.
   (six levels of full adders), and the child partial sums stop before the
   add, as a sum and a carry for S3. The residual is formed three times in
   parallel, as e, e + 8 and 8 - e, so that the magnitude of e plus 8 costs no second add.
+  The residuals and the child u are written out as carry-save trees that
+  end in a carry-select add of 8-bit blocks, each block above the lowest
+  formed for both carries in. Written as operators, synthesis built each of
+  them with one ripple chain of up to 30 bits. The product rows enter each
+  tree first. In the residuals b from the stack read joins at the last
+  level, and in the child u the rows from registers (c L, -c and the ones of
+  the inverted rows) take two levels of their own.
   The λ̄ maxima take two compare levels behind an AND-OR context select.
+  Each compare is formed from two 12-bit halves, a compare and an equality
+  each, instead of one 24-bit chain.
 * S3: the square and the estimate product are one tree and one add each, in
   parallel, and the partial sums one add. The estimate product is written
   as three 8 x 9 products of the parts of u, each with its own copy of the
@@ -154,7 +163,7 @@ therefore keeps such selects out of long paths:
   and six bits of the factor for the child u, with the signs of the 2v
   terms apart), the diagonal of 8 - e, the row gates of the level per
   component, the half select of the R word per row and component, the
-  gates of the child's element of R, the mantissa per part of u and
+  gates of the child's element of R (one per six bits), the mantissa per part of u and
   dimension, the slice estimate for the candidates, and the context select
   and write enable of S5 per level.
 * The read addresses of the R RAM and the stack come from their own copies
@@ -536,9 +545,10 @@ Synthesis builds each sum written as an operator with a ripple carry chain
 where its own layout estimate calls the clock met, and its report times
 such chains slower than that estimate, so a path within about 50 ps of the
 clock can miss or pass from one run to the next. The runs of this round on
-nearly the same logic gave worst slacks from -57.6 to +11.7 ps. A child u
-written as one carry-save tree with a carry-select final add was tried and
-timed worse (-66.1 ps, from the R RAM read), so it was not kept.
+nearly the same logic gave worst slacks from -57.6 to +11.7 ps. A first
+child u written as one carry-save tree with a carry-select final add timed
+worse (-66.1 ps, from the R RAM read). The form kept later is described
+below.
 
 The full mm build (``make synth``, with ``SYNTH_THREADS=2``) on this RTL
 gives the twelve engines -32.1 to -147.3 ps (287 endpoints, -8.7 ns in all),
@@ -557,13 +567,80 @@ was not laid out. On the RTL before, layout kept every endpoint that missed
 in synthesis at +282.7 ps or more after the clock tree, and the engine at
 +230.1 ps after global routing.
 
+Carry-select sums and split compares
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+We then reworked the S2 paths that missed in the full build, each inside
+its stage:
+
+* The child u and the residuals e, e + 8 and 8 - e are carry-save trees
+  with a carry-select add of 8-bit blocks (see Pipeline). Synthesis maps
+  the written-out full adders to its full-adder cells and keeps the block
+  structure.
+* The first two compare levels of the λ̄ maxima compare 12-bit halves. With
+  8-bit blocks the engine grew to 170,596 cells, past the limit.
+* The gates of the child's element of R are copied per six bits.
+
+A copy of the child's element of R per component of the child u was tried
+as well. It grew the engine to 172,865 cells, so it was not kept.
+
+The figures alone come from ``make synth-units UNIT=jsd_eng``. "Before" is
+the RTL at the end of the previous section.
+
+=============================================  ==========  ==========
+endpoint, alone                                before      after
+=============================================  ==========  ==========
+child u (``u_calc.o_s3_child_u``)              +11.7 ps    +65.9 ps
+e + 8 (``u_calc.s3_plus_r``)                   +77.8 ps    +627.7 ps
+8 - e (``u_calc.s3_minus_r``)                  +132.5 ps   +151.7 ps
+sign of e (``u_calc.s3_neg_r``)                +224.4 ps   +824.1 ps
+λ̄ maxima after S2 (``u_llr.s3_*_part_r``)      +110.8 ps   +412.1 ps
+enumerator left flags (``u_pen.left_r``)       +329.5 ps   +394.1 ps
+enumerator level state (``u_pen.level_r``)     +193.2 ps   +395.8 ps
+pair above (``u_pen.sel_rank_i_r``)            +158.2 ps   +330.7 ps
+clip level (``u_llr.s5_clip_level_r``)         +219.0 ps   +137.7 ps
+result buffer (``u_out.u_res.out_r``)          +70.1 ps    +101.2 ps
+worst setup slack                              +11.7 ps    +65.9 ps
+cells                                          166,680     168,641
+=============================================  ==========  ==========
+
+The child u now starts at the R RAM read, not at the gate registers. Its
+slack moved between +54.5 and +223.4 ps over the runs of the intermediate
+RTL, because synthesis sizes its cells to its own layout estimate, which
+the worst path of each run sets. The clip level lost 81 ps alone without a
+change of its own, for the same reason. It adds C to Tc after the S4 sum,
+so it holds two adds in series.
+
+The full mm build (``make synth``, with ``SYNTH_THREADS=4``, 13 minutes and
+8.9 GB) on this RTL has 2,763,691 cells and a worst slack of -120.6 ps (295
+endpoints, -11.5 ns in all), against -147.3 ps before. Every miss is inside
+the engines, which range from -4.2 to -120.6 ps. The λ̄ maxima, the
+residuals and the pair above no longer miss. The misses are:
+
+=======================================================  ==========  =========
+path in the full build                                   endpoints   worst
+=======================================================  ==========  =========
+child u, from the read row register of the R RAM         31          -120.6 ps
+enumerator level state from the S4 compare               228         -77.8 ps
+result buffer output register                            4           -41.4 ps
+clip level of ``jsd_llr``                                13          -24.8 ps
+x_ML of ``jsd_llr`` from the S4 context                  19          -4.2 ps
+=======================================================  ==========  =========
+
+In the full build the child u loses most of its time in full-adder cells
+that drive five to seven loads with slews of 260 to 420 ps, and the read
+row register of the R RAM wrapper reaches every bit of the word through one
+buffer. The enumerator's level state passes alone by 395.8 ps and misses in
+the full build by 77.8 ps, so its wires grow more than those of any other
+engine path.
+
 Known weaknesses
 ----------------
 
 * The engine keeps λ̄ and the result in flops, so it is large. The R RAM
   takes eleven 32-word macros for 16 words, half of each macro unused.
-* The engine meets 360 MHz alone by only 11.7 ps. With modules kept apart
-  it misses by 34.3 ps, and in the full build by 32.1 to 147.3 ps, mostly
-  on the child u of S2 (see Synthesis).
+* The engine meets 360 MHz alone by 65.9 ps, and misses in the full build
+  by 4.2 to 120.6 ps, on the child u of S2 and the enumerator's level
+  state from the S4 compare (see Synthesis).
 * Four contexts of one engine that end close together with long results
   queue at the result buffer, as described under Contexts.
