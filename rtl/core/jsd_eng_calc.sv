@@ -69,38 +69,11 @@ module jsd_eng_calc
     return out;
   endfunction
 
-  // v x for a level value x = sum of d_j 4^j with d_j in {-3, -1, 1, 3}.
-  // Each digit adds +-v and, for magnitude 3, +-2v. A negative term is v
-  // inverted and shifted, plus a one at its lowest place. The inversion is
-  // done at the width of v, so a sign never reaches the extended bits, and
-  // the ones fill one narrow operand. The products of a sum thus stay in
-  // its one adder tree. The signs of the 2v terms come from a copy of their
-  // own, and each section of v takes its signs from its own copy.
-  function automatic wide_t times_level(logic signed [R_W-1:0] v, sections_t neg, sections_t neg3,
-                                        sections_t three);
-    logic signed [   R_W-1:0]          once;
-    logic signed [   R_W-1:0]          twice;
-    logic        [DIGITS-1:0][R_W-1:0] neg_bits;
-    logic        [DIGITS-1:0][R_W-1:0] neg3_bits;
-    logic        [DIGITS-1:0][R_W-1:0] three_bits;
-    wide_t                             sum;
-    wide_t                             ones;
-    neg_bits = spread(neg);
-    neg3_bits = spread(neg3);
-    three_bits = spread(three);
-    sum = '0;
-    ones = '0;
-    for (int unsigned j = 0; j < DIGITS; j++) begin
-      once = v ^ neg_bits[j];
-      twice = (v ^ neg3_bits[j]) & three_bits[j];
-      sum = sum + (wide_t'(once) <<< (2 * j)) + (wide_t'(twice) <<< (2 * j + 1));
-      ones  = ones | (wide_t'(neg[0][j]) << (2 * j))
-            | (wide_t'(neg3[0][j] && three[0][j]) << (2 * j + 1));
-    end
-    return sum + ones;
-  endfunction
-
-  // The operands of v x as above, for a sum kept in carry-save form.
+  // Operands of v x for a level value x = sum of d_j 4^j with d_j in
+  // {-3, -1, 1, 3}. Each digit adds +-v and, for magnitude 3, +-2v. A
+  // negative term is v inverted, plus a one at its lowest place. Here the
+  // inversion is done at the full width and the ones are counted into one
+  // operand.
   typedef wide_t [2*DIGITS:0] terms_t;
   typedef wide_t [2*(2*DIGITS+1):0] row_t;  // a partial sum and two products
   typedef wide_t [1:0] pair_t;  // sum and carry
@@ -155,6 +128,117 @@ module jsd_eng_calc
     return full_add(e[0], e[1], e[2]);
   endfunction
 
+  // The child u is written out as a carry-save tree and a carry-select add
+  // of 8-bit blocks. Written as one sum of operators, synthesis built it
+  // with a ripple carry chain over 30 bits, which timed within 12 ps of the
+  // clock alone and missed by up to 147 ps in the full build.
+  localparam int unsigned BLOCK_W = 8;
+  localparam int unsigned BLOCKS = WIDE_W / BLOCK_W;
+
+  typedef wide_t [2*DIGITS-1:0] product_t;  // the operands of v x but its ones
+  typedef wide_t [2*(2*DIGITS)+4:0] u_ops_t;  // two products, partial sum, c L, -c, two ones
+
+  // The same operands with the inversion at the width of v, so that a sign
+  // never reaches the extended bits and the ones fall on distinct places.
+  // The signs of the 2v terms come from a copy of their own, and each
+  // section of v takes its signs from its own copy.
+  function automatic product_t product_terms(logic signed [R_W-1:0] v, sections_t neg,
+                                             sections_t neg3, sections_t three);
+    logic     [DIGITS-1:0][R_W-1:0] neg_bits;
+    logic     [DIGITS-1:0][R_W-1:0] neg3_bits;
+    logic     [DIGITS-1:0][R_W-1:0] three_bits;
+    product_t                       terms;
+    neg_bits   = spread(neg);
+    neg3_bits  = spread(neg3);
+    three_bits = spread(three);
+    for (int unsigned j = 0; j < DIGITS; j++) begin
+      terms[2*j]   = wide_t'($signed(v ^ neg_bits[j])) <<< (2 * j);
+      terms[2*j+1] = wide_t'($signed((v ^ neg3_bits[j]) & three_bits[j])) <<< (2 * j + 1);
+    end
+    return terms;
+  endfunction
+
+  // The ones of the inverted rows, from the copies of the lowest section
+  function automatic wide_t product_ones(logic [DIGITS-1:0] neg, logic [DIGITS-1:0] neg3,
+                                         logic [DIGITS-1:0] three);
+    wide_t ones;
+    ones = '0;
+    for (int unsigned j = 0; j < DIGITS; j++) begin
+      ones = ones | (wide_t'(neg[j]) << (2 * j)) | (wide_t'(neg3[j] && three[j]) << (2 * j + 1));
+    end
+    return ones;
+  endfunction
+
+  // The twelve product rows enter first and the partial sum one level
+  // later. The rows from registers (c L, -c and the ones) take their own
+  // two levels and join at the fourth.
+  function automatic pair_t reduce_u(u_ops_t ops);
+    pair_t [3:0] a;
+    pair_t [2:0] b;
+    pair_t [1:0] c;
+    pair_t [1:0] d;
+    pair_t       e;
+    pair_t       early;
+    for (int unsigned k = 0; k < 4; k++) begin
+      a[k] = full_add(ops[3*k], ops[3*k+1], ops[3*k+2]);
+    end
+    early = full_add(ops[13], ops[14], ops[15]);
+    early[1][0] = 1'b1;  // the one of -c
+    early = full_add(early[0], early[1], ops[16]);
+    b[0] = full_add(a[0][0], a[0][1], a[1][0]);
+    b[1] = full_add(a[1][1], a[2][0], a[2][1]);
+    b[2] = full_add(a[3][0], a[3][1], ops[12]);
+    c[0] = full_add(b[0][0], b[0][1], b[1][0]);
+    c[1] = full_add(b[1][1], b[2][0], b[2][1]);
+    d[0] = full_add(c[0][0], c[0][1], c[1][0]);
+    d[1] = full_add(c[1][1], early[0], early[1]);
+    e = full_add(d[0][0], d[0][1], d[1][0]);
+    return full_add(e[0], e[1], d[1][1]);
+  endfunction
+
+  // Sum and carry added in blocks, each block above the lowest formed for
+  // both carries in and chosen by the carry out of the block below.
+  function automatic wide_t select_add(pair_t sum);
+    wide_t                    out;
+    logic                     carry;
+    logic  [1:0]              chain;  // [1] for a carry in
+    logic  [1:0][BLOCK_W-1:0] bits;
+    carry = 1'b0;
+    for (int unsigned k = 0; k < BLOCKS; k++) begin
+      chain = 2'b10;
+      for (int unsigned i = 0; i < BLOCK_W; i++) begin
+        for (int unsigned c = 0; c < 2; c++) begin
+          bits[c][i] = sum[0][k*BLOCK_W+i] ^ sum[1][k*BLOCK_W+i] ^ chain[c];
+          chain[c] = (sum[0][k*BLOCK_W+i] & sum[1][k*BLOCK_W+i])
+                   | ((sum[0][k*BLOCK_W+i] | sum[1][k*BLOCK_W+i]) & chain[c]);
+        end
+      end
+      out[k*BLOCK_W+:BLOCK_W] = carry ? bits[1] : bits[0];
+      carry = carry ? chain[1] : chain[0];
+    end
+    return out;
+  endfunction
+
+  // The residuals are written out the same way. Their product rows come
+  // from registers and are reduced first, and b from the stack read joins
+  // at the last level.
+  typedef wide_t [2*DIGITS+2:0] residual_ops_t;  // six product rows, ones, constant, b
+
+  function automatic pair_t reduce_residual(residual_ops_t ops, logic one);
+    pair_t [1:0] a;
+    pair_t [1:0] b;
+    pair_t       c;
+    pair_t       d;
+    a[0] = full_add(ops[0], ops[1], ops[2]);
+    a[1] = full_add(ops[3], ops[4], ops[5]);
+    b[0] = full_add(a[0][0], a[0][1], a[1][0]);
+    b[1] = full_add(a[1][1], ops[6], ops[7]);
+    b[1][1][0] = one;
+    c = full_add(b[0][0], b[0][1], b[1][0]);
+    d = full_add(c[0], c[1], b[1][1]);
+    return full_add(d[0], d[1], ops[8]);
+  endfunction
+
   // S2 COPIES AND GATES
   logic [1:0][DIGITS-1:0] s2_neg_r;  // [1] in-phase, digit below 0
   logic [1:0][DIGITS-1:0] s2_three_r;  // digit of magnitude 3
@@ -180,9 +264,9 @@ module jsd_eng_calc
   (* keep *) logic [1:0][NT_MAX-1:0] s2_level_gate_r;
   logic [NT_MAX-1:0] s2_child_gate_r;
   // The word half of the level has a select copy per row and component,
-  // and the child's element of the word a gate per position.
+  // and the child's element of the word a gate per position and section.
   (* keep *) logic [WORD_ROWS-1:0][1:0] s2_half_r;
-  (* keep *) logic [1:0][1:0][WORD_ROWS-1:0] s2_word_gate_r;  // [1] real
+  (* keep *) logic [SECTIONS-1:0][1:0][1:0][WORD_ROWS-1:0] s2_word_gate_r;  // [section][1] real
 
   always_ff @(posedge i_clk) begin
     for (int unsigned d = 0; d < 2; d++) begin
@@ -220,7 +304,10 @@ module jsd_eng_calc
     for (int unsigned d = 0; d < 2; d++) begin
       for (int unsigned h = 0; h < 2; h++) begin
         for (int unsigned row = 0; row < WORD_ROWS; row++) begin
-          s2_word_gate_r[d][h][row] <= LEVEL_W'(row) == i_s1_child && i_s1_level[0] == 1'(h);
+          for (int unsigned section = 0; section < SECTIONS; section++) begin
+            s2_word_gate_r[section][d][h][row] <= LEVEL_W'(row) == i_s1_child
+                && i_s1_level[0] == 1'(h);
+          end
         end
       end
     end
@@ -252,9 +339,17 @@ module jsd_eng_calc
     logic [1:0][SECTIONS-1:0][1:0][DIGITS-1:0] u_flip3;
     logic [SECTIONS-1:0][1:0][DIGITS-1:0] u_sign;  // of the product with Im R
     logic [SECTIONS-1:0][1:0][DIGITS-1:0] u_sign3;
-    wide_t [1:0] u_re;  // the products of the child u
-    wide_t [1:0] u_im;
+    sections_t [1:0][1:0] u_neg;  // [component][1] times Re R
+    sections_t [1:0][1:0] u_neg3;
+    sections_t [1:0][1:0] u_three;
+    u_ops_t u_ops;
     wide_t b;
+    sections_t plus_neg;
+    sections_t plus_neg3;
+    sections_t plus_three;
+    sections_t minus_neg;
+    sections_t minus_neg3;
+    sections_t minus_three;
     wide_t residual;
     wide_t plus;  // e + 8
     wide_t minus;  // 8 - e
@@ -296,34 +391,58 @@ module jsd_eng_calc
     // prepared, without the half select of the column.
     for (int unsigned h = 0; h < 2; h++) begin
       for (int unsigned row = 0; row < WORD_ROWS; row++) begin
-        r_child.re = r_child.re | (i_s2_word[h][row].re & {R_W{s2_word_gate_r[1][h][row]}});
-        r_child.im = r_child.im | (i_s2_word[h][row].im & {R_W{s2_word_gate_r[0][h][row]}});
+        for (int unsigned i = 0; i < R_W; i++) begin
+          r_child.re[i] = r_child.re[i]
+              | (i_s2_word[h][row].re[i] & s2_word_gate_r[i/SECTION_W][1][h][row]);
+          r_child.im[i] = r_child.im[i]
+              | (i_s2_word[h][row].im[i] & s2_word_gate_r[i/SECTION_W][0][h][row]);
+        end
       end
     end
 
     // The residual is formed three times so that |e| + 8 needs no second add.
     for (int unsigned d = 0; d < 2; d++) begin
       b = wide_t'($signed(b_row[d]));
-      residual = b + times_level($signed(s2_diag_r), {SECTIONS{flip[d]}}, {SECTIONS{flip3[d]}},
-                                 {SECTIONS{s2_three_r[d]}});
-      plus = b + times_level($signed(s2_diag_r), {SECTIONS{flip[d]}}, {SECTIONS{flip3[d]}},
-                             {SECTIONS{s2_three_r[d]}}) + 8;
-      minus = 8 - b + times_level(
-        $signed(
-            s2_minus_diag_r
-        ),
-        sections(
-          s2_minus_neg_r, d
-        ),
-        sections(
-          s2_minus_neg3_r, d
-        ),
-        sections(
-          s2_minus_three_r, d)
+      plus_neg = {SECTIONS{flip[d]}};
+      plus_neg3 = {SECTIONS{flip3[d]}};
+      plus_three = {SECTIONS{s2_three_r[d]}};
+      minus_neg = sections(s2_minus_neg_r, d);
+      minus_neg3 = sections(s2_minus_neg3_r, d);
+      minus_three = sections(s2_minus_three_r, d);
+      residual = select_add(
+        reduce_residual(
+          {
+            b,
+            wide_t'(0),
+            product_ones(plus_neg[0], plus_neg3[0], plus_three[0]),
+            product_terms($signed(s2_diag_r), plus_neg, plus_neg3, plus_three)
+          },
+          1'b0)
+      );
+      plus = select_add(
+        reduce_residual(
+          {
+            b,
+            wide_t'(8),
+            product_ones(plus_neg[0], plus_neg3[0], plus_three[0]),
+            product_terms($signed(s2_diag_r), plus_neg, plus_neg3, plus_three)
+          },
+          1'b0)
+      );
+      // 8 - b as 8 + ~b + 1
+      minus = select_add(
+        reduce_residual(
+          {
+            ~b,
+            wide_t'(8),
+            product_ones(minus_neg[0], minus_neg3[0], minus_three[0]),
+            product_terms($signed(s2_minus_diag_r), minus_neg, minus_neg3, minus_three)
+          },
+          1'b1)
       );
       s2_plus[d] = plus;
       s2_minus[d] = minus;
-      s2_neg[d] = residual < 0;
+      s2_neg[d] = residual[WIDE_W-1];
     end
 
     // P - R x with R x = Re R xI - Im R xQ + i (Re R xQ + Im R xI). These
@@ -346,17 +465,29 @@ module jsd_eng_calc
     end
 
     // u of the child, as its own sum rather than from the child's partial sum
-    u_re[1] = times_level(r_child.re, sections(u_flip[1], 1), sections(u_flip3[1], 1),
-                          sections(s2_u_three_r[1], 1));
-    u_im[1] = times_level(r_child.im, sections(u_sign, 0), sections(u_sign3, 0),
-                          sections(s2_u_three_r[0], 0));
-    u_re[0] = times_level(r_child.re, sections(u_flip[1], 0), sections(u_flip3[1], 0),
-                          sections(s2_u_three_r[1], 0));
-    u_im[0] = times_level(r_child.im, sections(u_flip[0], 1), sections(u_flip3[0], 1),
-                          sections(s2_u_three_r[0], 1));
+    u_neg[1][1]   = sections(u_flip[1], 1);
+    u_neg3[1][1]  = sections(u_flip3[1], 1);
+    u_three[1][1] = sections(s2_u_three_r[1], 1);
+    u_neg[1][0]   = sections(u_sign, 0);
+    u_neg3[1][0]  = sections(u_sign3, 0);
+    u_three[1][0] = sections(s2_u_three_r[0], 0);
+    u_neg[0][1]   = sections(u_flip[1], 0);
+    u_neg3[0][1]  = sections(u_flip3[1], 0);
+    u_three[0][1] = sections(s2_u_three_r[1], 0);
+    u_neg[0][0]   = sections(u_flip[0], 1);
+    u_neg3[0][0]  = sections(u_flip3[0], 1);
+    u_three[0][0] = sections(s2_u_three_r[0], 1);
     for (int unsigned d = 0; d < 2; d++) begin
-      s2_child_u[d] = wide_t'($signed(u_row[d])) + u_re[d] + u_im[d] + wide_t'(s2_child_shift_r) -
-          wide_t'(i_s2_child_diag);
+      u_ops = {
+        product_ones(u_neg[d][0][0], u_neg3[d][0][0], u_three[d][0][0]),
+        product_ones(u_neg[d][1][0], u_neg3[d][1][0], u_three[d][1][0]),
+        ~wide_t'(i_s2_child_diag),
+        wide_t'(s2_child_shift_r),
+        wide_t'($signed(u_row[d])),
+        product_terms(r_child.im, u_neg[d][0], u_neg3[d][0], u_three[d][0]),
+        product_terms(r_child.re, u_neg[d][1], u_neg3[d][1], u_three[d][1])
+      };
+      s2_child_u[d] = select_add(reduce_u(u_ops));
     end
   end
 
