@@ -166,9 +166,10 @@ macros of ``jsd_hbuf``. The values are:
      - Hold of the receiving flop, covered by the 10 ps hold uncertainty
 
 The reference is the first register clock pin by name. It stands for the
-whole tree only while the tree's skew is small, so layout builds the clock
-tree to a skew of 50 ps (``LAYOUT_MAX_SKEW`` in the ``Makefile``) and fails a
-unit whose final tree exceeds it. Without the bound the tree of
+whole tree only while the tree's skew is small, so a unit whose final tree
+skews more than 50 ps (``LAYOUT_MAX_SKEW`` in the ``Makefile``) fails. The
+tree is built to 40 ps (``LAYOUT_CTS_SKEW``), because routing adds to it.
+Without the bound the tree of
 ``jsd_hbuf`` reached its macros between 213 and 518 ps. Synthesis reads the
 same SDC with an ideal clock, where the reference pin changes nothing.
 
@@ -467,8 +468,9 @@ Layout results
 
 Each unit was laid out alone with ``make pnr-layout UNIT=<unit> JOBS=3``,
 the layout step of ``make pnr`` (``VARIANT=stream`` for ``jsd_sif``), with 3
-cores each and at most two units at a time. Every layout in the table was
-made on the RTL of this round and the synthesis script that reads the
+cores each and at most two units at a time (three, once, for under a
+minute). Every layout in the table was
+made on the final RTL of this round and the synthesis script that reads the
 ASAP7 LEF, with the config and macro placement described above. Cells are
 counted after layout without fillers and taps, and macros are counted among
 them. Slacks are in ps, setup and hold at each corner, and the skew is that
@@ -488,44 +490,64 @@ of the final clock tree without the clock uncertainty.
      - Time (s)
      - Result
    * - ``jsd_csr``
-     - 10,278 (1)
-     - 21,623
-     - 10,887 of 10,887
+     - 10,398 (1)
+     - 21,635
+     - 11,007 of 11,007
      - 0
-     - 285.8 / 45.3
-     - 396.8 / 23.8
-     - 20.8
-     - 232
+     - 263.7 / 43.1
+     - 384.6 / 24.0
+     - 23.1
+     - 49
+     - passed
+   * - ``jsd_disp``
+     - 34,787 (0)
+     - 12,067
+     - 37,087 of 37,087
+     - 0
+     - 105.5 / 26.0
+     - 313.2 / 13.8
+     - 23.4
+     - 159
      - passed
    * - ``jsd_dma``
-     - 35,694 (10)
+     - 35,947 (10)
      - 39,728
-     - 37,010 of 37,010
+     - 37,263 of 37,263
      - 0
-     - 245.4 / 32.8
-     - 369.3 / 7.9
-     - 34.8
-     - 329
+     - 247.7 / 38.6
+     - 371.3 / 16.2
+     - 26.7
+     - 65
+     - passed
+   * - ``jsd_eng`` (one of 12)
+     - 184,173 (21)
+     - 116,082
+     - 192,245 of 192,245
+     - 0
+     - 293.7 / 38.2
+     - 395.9 / 12.6
+     - 33.8
+     - 498
      - passed
    * - ``jsd_hbuf``
-     - 26,916 (18)
+     - 28,398 (18)
      - 117,174
-     - 34,964 of 34,964
+     - 36,446 of 36,446
      - 0
-     - 698.0 / 46.1
-     - 1,174.6 / 5.9
-     - 37.4
-     - 231
-     - passed
+     - 693.9 / 34.2
+     - 1,175.9 / -1.1
+     - 38.4
+     - 285
+     - failed, negative hold slack at BC
    * - ``jsd_qhy``
-     - 86,416 (8)
+     - 87,004 (8)
      - 66,145
-     - 95,849 of 95,849
+     - 96,437 of 96,437
      - 0
-     - 620.6 / 23.6
-     - 1,152.7 / 3.7
-     - 35.5
-     - 587
+     - 625.7 / 30.3
+     - 1,152.8 / 9.2
+     - 30.0
+     - 222
      - passed
    * - ``jsd_rob``
      - 87,926 (12)
@@ -535,79 +557,47 @@ of the final clock tree without the clock uncertainty.
      - 710.5 / 14.9
      - 1,174.1 / 1.8
      - 26.9
-     - 517
+     - 167
      - passed
    * - ``jsd_sif`` (stream)
-     - 20,634 (6)
+     - 21,161 (6)
      - 27,396
-     - 21,446 of 21,446
+     - 21,973 of 21,973
      - 0
-     - 279.0 / 35.5
-     - 388.2 / 14.1
-     - 49.0
-     - 91
+     - 280.0 / 39.6
+     - 388.9 / 13.4
+     - 27.8
+     - 49
      - passed
 
 Every layout made with the final macro placement routed with no violation,
-on every unit. ``jsd_dma`` and ``jsd_rob``, which failed in the
-channels between their register files before, now have three columns each,
-with 38 to 40 um (``jsd_dma``) and 60 um (``jsd_rob``) of cells in front of
-each column of pins.
+on every unit. ``jsd_dma`` and ``jsd_rob``, which failed in the channels
+between their register files before, now have three columns each, with 38
+to 40 um (``jsd_dma``) and 60 um (``jsd_rob``) of cells in front of each
+column of pins.
+
+``jsd_hbuf`` fails hold at BC by 1.1 ps. Its worst paths run from the
+``i_qout`` input ports, through the port buffers, straight into the data
+pins of the R store macros, whose hold time is 50 ps. Hold repair inserted
+4,918 buffers after the clock tree and 1,987 after global routing, and the
+paths still ended short after detailed routing and extraction. A second
+try with a hold margin of 25 ps in place of 10 ps ended at -1.8 ps, so the
+config keeps 10 ps for it. A change to ``jsd_hbuf`` that registers the QR
+result before it writes the macros had not landed, and would remove these
+paths.
+
+``jsd_dma`` failed hold at BC by 0.2 ps in the same way with 10 ps, on the
+``i_axi_rdata`` ports into its read buffer macros, and passed with the
+margin of 25 ps that the config gives it with its reason.
+
+With the tree built to 50 ps, ``jsd_sif`` came out at 49.0 ps, and at
+51.0 ps on the stream RTL before its 64-entry y queue, which the skew check
+failed. Built to 40 ps the same netlist came out at 27.8 ps, so every
+layout in the table was made with the tree built to 40 ps.
 
 The times are wall-clock on a shared machine with 8 cores, whose load
-average stayed between about 30 and 40 during these runs, so they compare
-poorly between units.
-
-``jsd_hbuf`` missed hold by 306.8 ps (WC) and 137.5 ps (BC) in an earlier
-round, before the port delays took the reference register and the tree got
-its skew bound. Its tree then reached the macros 213 to 518 ps after the
-clock pin, while most registers were clocked at about 500 ps.
-
-``jsd_sif`` passed with a tree skew of 49.0 ps, 1 ps inside the bound, which
-the clock tree step does not hold with any margin. The same stream netlist
-laid out with the tree built to 40 ps (``CTS_ARGS="-max_skew 40"`` given on
-the command line) came out at 27.8 ps and passed as well. A run on the
-stream RTL before its 64-entry y queue failed the skew check with 51.0 ps
-and nothing else, the only layout of this round that the check failed.
-
-``jsd_eng`` and ``jsd_disp`` have no layout on the final RTL of this round,
-because their changes of this round had not landed in time. On the RTL before those
-changes, with the same config and script, both passed with
-``make pnr-layout UNIT=<unit> JOBS=3``. These figures are not results of the
-final RTL:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Cells (macros)
-     - Die (um²)
-     - Nets routed
-     - Router violations
-     - WC setup / hold
-     - BC setup / hold
-     - Skew (ps)
-     - Time (s)
-   * - ``jsd_disp``
-     - 34,813 (0)
-     - 12,053
-     - 37,102 of 37,102
-     - 0
-     - 106.0 / 25.8
-     - 312.8 / 16.1
-     - 23.5
-     - 228
-   * - ``jsd_eng`` (one of 12)
-     - 186,868 (21)
-     - 116,786
-     - 195,025 of 195,025
-     - 0
-     - 295.4 / 37.9
-     - 396.0 / 12.2
-     - 36.8
-     - 585
-
-``jsd_qrd`` is laid out by part, in its own subsection.
+average fell from about 40 to 15 during these runs, so they compare poorly
+between units.
 
 Sorted QR layout by part
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -966,11 +956,12 @@ Equivalence and netlist test results
 Each unit's synthesized and routed netlists were proved against its RTL by
 ``make pnr-equiv UNIT=<unit>`` (``VARIANT=stream`` for ``jsd_sif``, and
 ``NETLIST=synth`` or ``NETLIST=routed`` where one of them was run alone), on
-the same netlists as the layout table above. The checker
-ran with one thread (``EQUIV_THREADS=1``), and times are wall-clock under
-a load average of 20 to 40. Every proof in the table treats the x of a
-default branch in the RTL as a don't-care, and pairs registers by their
-function (``mode: replace``), so the RTL may start in any state.
+the same netlists as the layout table above. The checker ran with one
+thread (``EQUIV_THREADS=1``), two for ``jsd_eng``, and times are wall-clock
+under a load average of 15 to 40. Every proof pairs registers by their
+function (``mode: replace``), so the RTL may start in any state, and every
+proof but those of ``jsd_eng``, whose RTL has no such x, treats the x of a
+default branch in the RTL as a don't-care.
 
 .. list-table::
    :header-rows: 1
@@ -979,35 +970,38 @@ function (``mode: replace``), so the RTL may start in any state.
      - Synthesized netlist
      - Routed netlist
    * - ``jsd_csr``
-     - proved, 22 s
-     - proved, 27 s
+     - proved, 7 s
+     - proved, 7 s
+   * - ``jsd_disp``
+     - proved, 20 s
+     - proved, 13 s
    * - ``jsd_dma``
-     - proved, 91 s
-     - proved, 133 s
+     - proved, 53 s
+     - proved, 27 s
+   * - ``jsd_eng``
+     - proved, 210 s
+     - proved, 202 s
    * - ``jsd_hbuf``
-     - proved, 29 s
-     - proved, 25 s
+     - proved, 8 s
+     - proved, 28 s
    * - ``jsd_qhy``
-     - proved, 315 s
-     - proved, 162 s
+     - proved, 101 s
+     - proved, 116 s
    * - ``jsd_rob``
-     - proved, 146 s
-     - proved, 298 s
+     - proved, 65 s
+     - proved, 109 s
    * - ``jsd_sif`` (stream)
-     - proved, 22 s
-     - proved, 23 s
+     - proved, 11 s
+     - proved, 10 s
 
-``jsd_eng`` and ``jsd_disp`` have no proof on the final RTL of this round
-(see the layout results). On the RTL before their changes, both netlists
-of ``jsd_disp`` proved (69 s synthesized, 32 s routed), and both of
-``jsd_eng`` proved with two threads (438 s and 450 s, run side by side),
-with no x in its RTL to relax. ``jsd_qrd`` is proved by part, in its own
-subsection.
+The routed netlist of ``jsd_hbuf`` is that of its layout in the table,
+which fails hold. ``jsd_qrd`` is proved by part, in its own subsection.
 
-``make pnr-netlist`` (mm) was not run again in this round. Its last run, on
-the RTL before this round's timing changes, passed: the one-engine top
-(846,503 cells, 190,708 registers, synthesized in about 1,600 s) ran
-``back_to_back`` in 31 s and the reset check in 5 to 33 s.
+``make pnr-netlist JOBS=3`` (mm) passed with the synthesis script that reads
+the LEF, on the RTL before this round's engine and dispatcher changes, and
+was not run again on the final RTL: the
+one-engine top (855,128 cells, 194,439 registers, synthesized in 130 s) ran
+``back_to_back`` in 24 s and the reset check in 9 s.
 ``make pnr-netlist VARIANT=stream`` passed on the stream top with the
 64-entry y queue: the one-engine top (834,915 cells, 191,060 registers,
 synthesized in 282 s with 3 threads) ran ``back_to_back`` in 22 s, with the
@@ -1071,8 +1065,8 @@ Not run
   clock tree came out with 93.1 ps of skew, over the 50 ps bound, which the
   layout tool let pass. An earlier run was stopped in global placement so
   that the smaller units could use its share of the machine.
-- Layout and equivalence of ``jsd_eng`` and ``jsd_disp`` on the final RTL
-  of this round.
+- A layout of ``jsd_hbuf`` that meets hold at BC (see the layout results).
+- ``make pnr-netlist`` (mm) on the final RTL of this round.
 - Hold timing in synthesis, which the synthesis tool does not check. Hold is
   only timed in layout.
 - ``make synth VARIANT=stream``.

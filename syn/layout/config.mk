@@ -50,8 +50,15 @@ export CORE_MARGIN      = 25
 endif
 
 # TIMING REPAIR
+# jsd_dma drives the data pins of its read buffer macros straight from the
+# AXI read data ports. Repaired with 10 ps, these paths ended 0.2 ps short of
+# hold at BC after routing, so that unit is repaired with 25 ps.
 export SETUP_SLACK_MARGIN = 0
+ifeq ($(UNIT),jsd_dma)
+export HOLD_SLACK_MARGIN  = 25
+else
 export HOLD_SLACK_MARGIN  = 10
+endif
 
 # REPORTS
 export POST_FINAL_REPORT_TCL = $(CONFIG_DIR)/report_corners.tcl
