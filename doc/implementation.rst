@@ -222,10 +222,10 @@ slow corner, 2,778 ps):
      - 0
      - +82.0
    * - ``jsd_eng`` (one of 12)
-     - 166,680
-     - 29,343
+     - 168,641
+     - 29,407
      - 21
-     - +11.7
+     - +65.9
    * - ``jsd_rob``
      - 74,780
      - 14,350
@@ -237,11 +237,11 @@ slow corner, 2,778 ps):
      - 6
      - +223.7
 
-Every unit meets the clock alone. The engine's worst path is the child u sum
-into ``u_calc.o_s3_child_u[29]`` from ``u_calc.s2_word_gate_r[4]`` (+11.7 ps,
-47 cells deep). The unit runs were made on the RTL of this round's merge, with
-the engine's changes in, and the QR's run after its own changes landed. The
-stream interface's RTL is that of its deeper y queue.
+Every unit meets the clock alone. The engine's worst path runs from the read
+of its R macros into ``u_calc.o_s3_child_u[30]`` (+65.9 ps, 33 cells deep).
+The unit runs were made on the RTL of this round's merge, the engine's on its
+second set of changes and the QR's after its own changes landed. The stream
+interface's RTL is that of its deeper y queue.
 
 ``jsd_hbuf`` now registers the QR result before it writes the slot macros,
 which adds one cycle to the write and 3,835 registers. Before, the result's
@@ -252,11 +252,11 @@ netlist drove that net from a stronger AND2 cell). Layout buffered that net,
 and each of the 326 endpoints that missed in synthesis kept +821.7 ps or more
 after the clock tree (section "Synthesis and layout timing").
 
-The whole mm build (``make synth``, with ``SYNTH_THREADS=4``, on the RTL of
-this round's merge, with the engine's and the QR's changes) has 2,751,521
-cells, 522,925 registers and 446 macros, with a worst slack of -192.4 ps in
-``g_engine[7]`` from ``u_calc.s2_child_gate_r[4]`` to
-``u_calc.o_s3_child_u[61]``. The run did not relax its clock. It took 6
+The whole mm build (``make synth``, with ``SYNTH_THREADS=4``, on the RTL with
+the engine's first and the QR's changes of this round, before the engine's
+second set) has 2,751,521 cells, 522,925 registers and 446 macros, with a
+worst slack of -192.4 ps in ``g_engine[7]`` from ``u_calc.s2_child_gate_r[4]``
+to ``u_calc.o_s3_child_u[61]``. The run did not relax its clock. It took 6
 minutes and 8.6 GB (19 minutes for the first run under the LEF settings, on a
 busier machine). Per instance:
 
@@ -316,7 +316,7 @@ busier machine). Per instance:
 
 Every instance but the engines and ``u_qrd`` meets the clock in the full run.
 The engines miss by 61.5 to 192.4 ps, at 855 endpoints, against +11.7 ps
-alone. By path:
+alone on the same RTL. By path:
 
 .. list-table::
    :header-rows: 1
