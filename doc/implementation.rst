@@ -252,13 +252,12 @@ netlist drove that net from a stronger AND2 cell). Layout buffered that net,
 and each of the 326 endpoints that missed in synthesis kept +821.7 ps or more
 after the clock tree (section "Synthesis and layout timing").
 
-The whole mm build (``make synth``, with ``SYNTH_THREADS=4``, on the RTL with
-the engine's first and the QR's changes of this round, before the engine's
-second set) has 2,751,521 cells, 522,925 registers and 446 macros, with a
-worst slack of -192.4 ps in ``g_engine[7]`` from ``u_calc.s2_child_gate_r[4]``
-to ``u_calc.o_s3_child_u[61]``. The run did not relax its clock. It took 6
-minutes and 8.6 GB (19 minutes for the first run under the LEF settings, on a
-busier machine). Per instance:
+The whole mm build (``make synth``, with ``SYNTH_THREADS=4``, on the RTL of
+this round's merge, with both sets of engine changes and the QR's) has
+2,777,638 cells, 523,693 registers and 446 macros, with a worst slack of
+-244.6 ps in ``g_engine[9]`` from ``s4_ctx_r[0]`` to ``u_llr.xml_r[12]``. The
+run did not relax its clock. It took 4 minutes and 8.7 GB (19 minutes for the
+first run under the LEF settings, on a busier machine). Per instance:
 
 .. list-table::
    :header-rows: 1
@@ -269,54 +268,55 @@ busier machine). Per instance:
      - Macros
      - Worst slack (ps)
    * - ``u_csr``
-     - 10,190
+     - 10,221
      - 1,755
      - 1
-     - +482.8
+     - +548.1
    * - ``u_dma``
-     - 32,879
+     - 32,527
      - 7,512
      - 10
-     - +89.0
+     - +158.2
    * - ``u_hbuf``
-     - 26,703
+     - 26,845
      - 6,079
      - 18
-     - +397.8
+     - +377.2
    * - ``u_qrd``
-     - 491,282
+     - 491,164
      - 113,443
      - 145
-     - -95.2
+     - -68.8
    * - ``u_qhy``
-     - 78,485
+     - 79,173
      - 19,424
      - 8
-     - +91.5
+     - +246.2
    * - ``u_disp``
-     - 29,296
+     - 29,359
      - 8,455
      - 0
-     - +555.8
+     - +395.2
    * - ``g_engine[*].u_eng`` (12)
-     - 2,007,247
-     - 351,924
+     - 2,031,463
+     - 352,692
      - 252
-     - -61.5 to -192.4
+     - +29.4 to -244.6
    * - ``u_rob``
-     - 74,694
+     - 75,458
      - 14,281
      - 12
-     - +165.3
+     - +165.2
    * - top level
-     - 745
+     - 1,428
      - 52
      - 0
-     - +106.1
+     - +180.6
 
-Every instance but the engines and ``u_qrd`` meets the clock in the full run.
-The engines miss by 61.5 to 192.4 ps, at 855 endpoints, against +11.7 ps
-alone on the same RTL. By path:
+Every instance but ``u_qrd`` and nine engines meets the clock in the full run.
+``g_engine[5]``, ``[6]`` and ``[7]`` meet it by 29.4, 2.7 and 0.6 ps. The
+other nine miss by 22.5 to 244.6 ps, at 824 endpoints, against +65.9 ps for
+the engine alone. By path:
 
 .. list-table::
    :header-rows: 1
@@ -325,76 +325,36 @@ alone on the same RTL. By path:
      - Instances
      - Endpoints
      - Worst (ps)
-   * - Child u sums into ``u_calc.o_s3_child_u``, from the gates and
-       negations of S2 (``u_calc.s2_child_gate_r``, ``s2_u_neg_r``,
-       ``s2_ybar_gate_r``) and from the R read
+   * - Context of S4 into registers of ``jsd_llr`` (``s4_ctx_r`` to
+       ``u_llr.xml_r``, ``u_llr.key_r`` and ``u_llr.s5_clip_level_r``)
+     - ``g_engine[9]``
+     - 780
+     - -244.6
+   * - Child u sums into ``u_calc.o_s3_child_u`` from the R read
        (``u_load.u_r.g_macros.rd_row_r``)
-     - every engine
-     - 48
-     - -192.4
-   * - Level gates into their parts in ``jsd_llr``
-       (``u_llr.s2_level_gate_r`` to ``u_llr.s3_level_part_r``)
-     - ``g_engine[2]``, ``[3]``, ``[5]``, ``[8]`` to ``[11]``
-     - 550
-     - -117.8
-   * - Plus term in ``u_calc`` (``u_calc.s2_neg_r`` to
-       ``u_calc.s3_plus_r``)
-     - ``g_engine[0]``, ``[5]``, ``[6]``, ``[8]``, ``[10]``
-     - 10
-     - -105.6
-   * - Context of S4 into the key of ``jsd_llr`` (``s4_ctx_r`` to
-       ``u_llr.key_r``)
-     - ``g_engine[4]``
-     - 9
-     - -82.2
-   * - Context of S2 into the enumerator's rank select (``s2_ctx_r`` to
-       ``u_pen.sel_rank_i_r``)
-     - ``g_engine[3]``, ``[8]``
-     - 2
-     - -77.8
-   * - Cost into the clip level of ``jsd_llr`` (``u_calc.o_s4_cost`` to
-       ``u_llr.s5_clip_level_r``)
-     - ``g_engine[4]``, ``[8]``
-     - 23
-     - -64.3
-   * - Candidate gates into their parts in ``jsd_llr``
-       (``u_llr.s2_cand_gate_r`` to ``u_llr.s3_cand_part_r``)
-     - ``g_engine[0]``, ``[6]``, ``[10]``, ``[11]``
-     - 184
-     - -64.0
-   * - Context of S4 into the enumerator's level count (``s4_ctx_r`` to
-       ``u_pen.left_r``)
-     - ``g_engine[11]``
+     - ``g_engine[0]`` to ``[4]``, ``[8]`` to ``[11]``
+     - 27
+     - -104.6
+   * - Cost and parent into the enumerator's level state
+       (``u_calc.o_s4_cost`` and ``s4_parent_r`` to ``u_pen.level_r``)
+     - ``g_engine[3]``, ``[4]``
      - 7
-     - -52.7
-   * - Result buffer's end into its output word (``u_out.u_res.end_r`` to
-       ``u_out.u_res.out_r``)
-     - ``g_engine[2]``
-     - 5
-     - -52.3
+     - -20.4
    * - Parent into the clip level of ``jsd_llr`` (``s4_parent_r`` to
        ``u_llr.s5_clip_level_r``)
-     - ``g_engine[11]``
-     - 11
-     - -38.4
-   * - Up level into the enumerator's rank select (``s2_up_level_r`` to
-       ``u_pen.sel_rank_i_r``)
-     - ``g_engine[1]``
-     - 2
-     - -23.0
-   * - Minus term in ``u_calc`` (``u_calc.s2_minus_diag_r`` to
-       ``u_calc.s3_minus_r``)
-     - ``g_engine[0]``, ``[3]``, ``[5]``, ``[10]``
-     - 4
-     - -21.1
+     - ``g_engine[0]``
+     - 10
+     - -3.3
 
-``u_qrd`` misses by 95.2 ps at three bits of ``u_load.norm_r`` from
-``u_load.partial_r``, a path that keeps +176.5 ps when the unit is synthesized
-alone. The run before the QR's changes landed (same settings) gave -191.5 ps,
-with the engines at -41.7 to -191.5 ps and ``u_qrd`` at -77.8 ps on the same
-path. Without wire loads the engines of that run time at +354.7 to +523.4 ps,
-so the misses come from the wire that the synthesis report gives each net by
-the area of the whole netlist (section "Synthesis and layout timing").
+``u_qrd`` misses by 68.8 ps at two bits of ``u_load.norm_r`` from
+``u_load.partial_r``, and by 6.3 ps at two bits of ``u_load.partial_r`` from
+``u_load.square_r``. The first path keeps +150.9 ps when the unit is
+synthesized alone. The run before the engine's second set of changes (same
+settings) gave -192.4 ps with every engine missing, and the one before the
+QR's changes -191.5 ps. Without wire loads the engines of that last run time
+at +354.7 to +523.4 ps, so the misses come from the wire that the synthesis
+report gives each net by the area of the whole netlist (section "Synthesis and
+layout timing").
 
 The stream build (``make synth VARIANT=stream``, with ``SYNTH_THREADS=4``)
 has 2,762,063 cells, 513,637 registers and 442 macros, with a worst slack of
