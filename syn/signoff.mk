@@ -51,15 +51,19 @@ NETLIST_DIR = $(BUILD_DIR)/$(VARIANT)/netlist
 NETLIST_SOURCES = rtl/pkg/jsd_pkg.sv $(NETLIST_DIR)/jsd_top.v -f $(MACRO_MODELS)
 NETLIST_SCENARIO := $(DV_CASES)/back_to_back.scn
 
+# The engine progress checker binds to the engine's internal state, which the
+# netlist does not keep, so it stays out of the netlist test.
+NETLIST_TB_LEAVE_OUT = dv/formal/jsd_eng_flow_bind.sv
+
 ifeq ($(VARIANT),stream)
 NETLIST_GEN_OPTIONS := --build stream
 NETLIST_TB_TOP := jsd_tb_stream_top
-NETLIST_TB_SOURCES = $(DV_STREAM_TB_COMMON) $(DV_TB)/jsd_tb_stream_top.sv
+NETLIST_TB_SOURCES = $(filter-out $(NETLIST_TB_LEAVE_OUT),$(DV_STREAM_TB_COMMON)) $(DV_TB)/jsd_tb_stream_top.sv
 NETLIST_RESET_TB := jsd_netlist_stream_reset_tb
 else
 NETLIST_GEN_OPTIONS :=
 NETLIST_TB_TOP := jsd_tb_top
-NETLIST_TB_SOURCES = $(DV_TB_COMMON) $(DV_TB)/jsd_tb_top.sv
+NETLIST_TB_SOURCES = $(filter-out $(NETLIST_TB_LEAVE_OUT),$(DV_TB_COMMON)) $(DV_TB)/jsd_tb_top.sv
 NETLIST_RESET_TB := jsd_netlist_reset_tb
 endif
 
