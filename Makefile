@@ -46,18 +46,22 @@ help:
 	@echo "make versions   print the tool versions"
 	@echo "make synth      synthesize and time the whole build, per-unit counts in the report"
 	@echo "make synth-units   synthesize and time each unit alone (UNIT=NAME... for some)"
-	@echo "make pnr        lay out each unit alone (UNIT=NAME... for some), then pnr-equiv"
-	@echo "                and pnr-netlist"
+	@echo "make pnr        lay out each unit alone (UNIT=NAME... for some, the QR by part with"
+	@echo "                qrd-pnr), then pnr-equiv (qrd-equiv) and pnr-netlist"
 	@echo "make pnr-layout lay out and check each unit alone, without the steps that follow"
 	@echo "make pnr-equiv  prove each unit's synthesized and routed netlists equal to its RTL"
 	@echo "                (NETLIST=synth or routed for one of them, UNIT=NAME... for some)"
-	@echo "make pnr-netlist   synthesize the mm top with one engine (the 12-engine top is about"
+	@echo "make pnr-netlist   synthesize the top of VARIANT with one engine (the 12-engine top is about"
 	@echo "                2.7 M cells), run the back_to_back test and a reset from x on its"
 	@echo "                netlist in the simulator"
 	@echo "make mutants    apply every mutant of dv/mutants/mutants.tsv to a copy and run its test"
 	@echo "make formal     SymbiYosys proofs of the enumerator, radius, reorder buffer, dispatch,"
-	@echo "                matrix slots and ring order (make formal_eng_bmc46 for engine progress)"
+	@echo "                matrix slots, ring order and engine progress"
 	@echo "make coverage   line, branch and covergroup coverage of the tests in Verilator"
+	@echo "make top_llr_accuracy_full   LLR accuracy over 0 to 12 dB in 2 dB steps, 1120 vectors"
+	@echo "                per workload, in parts run JOBS at a time (outside CI)"
+	@echo "make qrd-synth, qrd-pnr, qrd-equiv   the QR synthesized with its parts kept, each part"
+	@echo "                laid out alone (PART=NAME for one), and proved by part"
 	@echo ""
 	@echo "VARIANT=mm|stream (now $(VARIANT)), SIM=default|verilator (now $(SIM)),"
 	@echo "SEED=N for a single test rule, TESTS=NAME,... to run some tests of a list,"
@@ -187,10 +191,17 @@ pnr-layout:
 	if [ $$status -ne 0 ]; then echo "pnr-layout: failed"; exit 1; fi; \
 	echo "pnr-layout: passed"
 
+# The QR is laid out and proved by part (syn/qrd.mk), every other unit whole.
+PNR_UNITS = $(filter-out jsd_qrd,$(UNITS))
+
 pnr:
 	@status=0; \
-	$(MAKE) --no-print-directory pnr-layout UNITS="$(UNITS)" || status=1; \
-	$(MAKE) --no-print-directory pnr-equiv UNITS="$(UNITS)" || status=1; \
+	$(if $(PNR_UNITS),$(MAKE) --no-print-directory pnr-layout UNITS="$(PNR_UNITS)" || status=1;) \
+	$(if $(filter jsd_qrd,$(UNITS)),{ $(MAKE) --no-print-directory qrd-synth \
+	  && $(MAKE) --no-print-directory qrd-pnr \
+	  && $(MAKE) --no-print-directory qrd-equiv NETLIST=synth \
+	  && $(MAKE) --no-print-directory qrd-equiv NETLIST=routed; } || status=1;) \
+	$(if $(PNR_UNITS),$(MAKE) --no-print-directory pnr-equiv UNITS="$(PNR_UNITS)" || status=1;) \
 	$(MAKE) --no-print-directory pnr-netlist || status=1; \
 	if [ $$status -ne 0 ]; then echo "pnr: failed"; exit 1; fi; \
 	echo "pnr: passed"
