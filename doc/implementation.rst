@@ -428,8 +428,9 @@ Layout results
 
 Each unit was laid out alone with ``make pnr-layout UNIT=<unit> JOBS=3``,
 the layout step of ``make pnr`` (``VARIANT=stream`` for ``jsd_sif``), with 3
-cores each and at most two units at a time (three, once, for under a
-minute). Every layout in the table was
+cores each (4 for the engine) and at most two units at a time (three, once,
+for under a minute). The engine and ``jsd_hbuf`` were laid out last, after
+their final changes. Every layout in the table was
 made on the final RTL of this round and the synthesis script that reads the
 ASAP7 LEF, with the config and macro placement described above. Cells are
 counted after layout without fillers and taps, and macros are counted among
@@ -480,25 +481,25 @@ of the final clock tree without the clock uncertainty.
      - 65
      - passed
    * - ``jsd_eng`` (one of 12)
-     - 184,173 (21)
-     - 116,082
-     - 192,245 of 192,245
+     - 186,830 (21)
+     - 117,410
+     - 194,991 of 194,991
      - 0
-     - 293.7 / 38.2
-     - 395.9 / 12.6
-     - 33.8
-     - 498
+     - 315.2 / 25.1
+     - 411.3 / 10.6
+     - 48.6
+     - 216
      - passed
    * - ``jsd_hbuf``
-     - 28,398 (18)
-     - 117,174
-     - 36,446 of 36,446
+     - 43,972 (18)
+     - 123,956
+     - 52,020 of 52,020
      - 0
-     - 693.9 / 34.2
-     - 1,175.9 / -1.1
-     - 38.4
-     - 285
-     - failed, negative hold slack at BC
+     - 713.7 / 31.1
+     - 1,176.0 / 0.9
+     - 27.9
+     - 490
+     - passed
    * - ``jsd_qhy``
      - 87,004 (8)
      - 66,145
@@ -536,15 +537,15 @@ between their register files before, now have three columns each, with 38
 to 40 um (``jsd_dma``) and 60 um (``jsd_rob``) of cells in front of each
 column of pins.
 
-``jsd_hbuf`` fails hold at BC by 1.1 ps. Its worst paths run from the
-``i_qout`` input ports, through the port buffers, straight into the data
-pins of the R store macros, whose hold time is 50 ps. Hold repair inserted
-4,918 buffers after the clock tree and 1,987 after global routing, and the
-paths still ended short after detailed routing and extraction. A second
-try with a hold margin of 25 ps in place of 10 ps ended at -1.8 ps, so the
-config keeps 10 ps for it. A change to ``jsd_hbuf`` that registers the QR
-result before it writes the macros had not landed, and would remove these
-paths.
+``jsd_hbuf`` failed hold at BC by 1.1 ps on the RTL before it registered
+the QR result. Those paths ran from the ``i_qout`` input ports, through the
+port buffers, straight into the data pins of the R store macros, whose hold
+time is 50 ps. Hold repair inserted 4,918 buffers after the clock tree and
+1,987 after global routing, and the paths still ended short after detailed
+routing and extraction. A second try with a hold margin of 25 ps in place
+of 10 ps ended at -1.8 ps. With the result register of the final RTL the
+ports no longer reach the macros, and the layout in the table passes with
+the config's 10 ps, although its hold slack at BC is only 0.9 ps.
 
 ``jsd_dma`` failed hold at BC by 0.2 ps in the same way with 10 ps, on the
 ``i_axi_rdata`` ports into its read buffer macros, and passed with the
@@ -649,21 +650,22 @@ our own, 3 cores each. These are the results, from ``make qrd-pnr``:
      - 139
      - passed
    * - step 3
-     - 42,826 (5)
+     - 42,932 (5)
      - 43,796
-     - 49,211 of 49,211
+     - 49,317 of 49,317
      - 0
-     - +317.6 / +36.7
-     - +975.1 / +11.4
-     - 53.8
-     - 100
-     - failed, clock skew over 50 ps
+     - +342.1 / +35.9
+     - +981.1 / +4.8
+     - 26.4
+     - 152
+     - passed
 
-Step 3 routes clean and meets timing at both corners, but its clock tree
-skews 53.8 ps, over the 50 ps bound, though the clock tree step was given
-that bound. Its worst pair is a register at 227.8 ps against the write
-clock pin of a buffer macro at 166.9 ps. The skew is a matter of the
-clock tree settings, not of the RTL, and is left with the config.
+Step 3 first came out with 53.8 ps of skew, over the 50 ps bound, with the
+clock tree built to that bound. Its worst pair was a register at 227.8 ps
+against the write clock pin of a buffer macro at 166.9 ps. With the tree
+built to 40 ps, as the config now builds every unit, the same netlist came
+out at 26.4 ps (``make qrd-pnr PART=step3``). The other parts were laid out
+with the tree built to 50 ps and stayed within the bound.
 
 To read the unit's own paths we also ran the whole unit, from its flat
 netlist of ``make synth-units UNIT=jsd_qrd``, to global routing (the flow's
@@ -939,11 +941,11 @@ default branch in the RTL as a don't-care.
      - proved, 53 s
      - proved, 27 s
    * - ``jsd_eng``
-     - proved, 210 s
-     - proved, 202 s
+     - proved, 63 s
+     - proved, 254 s
    * - ``jsd_hbuf``
+     - proved, 9 s
      - proved, 8 s
-     - proved, 28 s
    * - ``jsd_qhy``
      - proved, 101 s
      - proved, 116 s
@@ -954,8 +956,7 @@ default branch in the RTL as a don't-care.
      - proved, 11 s
      - proved, 10 s
 
-The routed netlist of ``jsd_hbuf`` is that of its layout in the table,
-which fails hold. ``jsd_qrd`` is proved by part, in its own subsection.
+``jsd_qrd`` is proved by part, in its own subsection.
 
 ``make pnr-netlist JOBS=3`` (mm) passed with the synthesis script that reads
 the LEF, on the RTL before this round's engine and dispatcher changes, and
@@ -1004,13 +1005,14 @@ about 40.
      - proved, 66 s
    * - step 3
      - proved, 82 s
-     - proved, 25 s
+     - proved, 163 s
    * - top, with the loader and steps as boxes
      - proved, 133 s, x as don't-care
      - not laid out
 
-The routed netlists are those of the third layouts in the table of "Sorted
-QR layout by part". The routed netlists of the second, failed layouts were
+The routed netlists are those of the layouts in the table of "Sorted QR
+layout by part", step 3's from its run with the tree built to 40 ps (its
+layout with the 53.8 ps tree proved in 25 s). The routed netlists of the second, failed layouts were
 proved as well (the loader in 109 s, step 0 in 142 s, step 1 in 332 s,
 step 2 in 240 s and step 3 in 123 s).
 
