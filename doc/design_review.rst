@@ -479,10 +479,13 @@ RTL was written.
      - Contexts that find the buffer busy queue in the order of their ends,
        and the buffer takes the oldest in the cycle it frees. The document
        gives the worst case, 4 (n + 2) + 1 cycles from the end turn, and
-       says that the dispatcher's 32-cycle allowance does not cover it.
+       says that the dispatcher's 32-cycle allowance does not cover it. The
+       allowance is now 41 cycles, which covers the queue (29 cycles after
+       the end turn with three six-beat results ahead).
      - ``unit_eng_drain`` loads 8x8 4096-QAM soft vectors of equal budget
        back to back and fails any vector whose first beat comes later than
-       the figure allows.
+       the figure allows. ``unit_disp_drain`` builds the four-context case
+       against the dispatcher's allowance and fails on the old 32 cycles.
    * - E4. A kill raised in the cycle before the end turn, while in DONE,
        in LOAD or in ROOT, or as a one-cycle pulse: the document did not
        say which beat results.

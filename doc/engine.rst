@@ -387,10 +387,11 @@ If the buffer is busy when a context ends, the context waits in DONE. The
 waiting contexts form a queue in the order of their ends, and the buffer
 takes the oldest in the cycle it frees. With n beats per result and the
 result bus ready, a buffer is busy for n + 2 cycles per result, so a context
-with three results queued ahead of it sends its last beat up to
-4 (n + 2) + 1 cycles after its end turn (33 cycles at 8x8 4096-QAM soft
-output). The allowance of 32 cycles for load and drain in the dispatcher's
-admission rule covers one result per engine at a time and not this queue.
+with three results queued ahead of it sends its last beat at most 29 cycles
+after its end turn at 8x8 4096-QAM soft output, where n = 6. The
+dispatcher's admission rule allows 41 cycles for load and drain, which
+covers this queue (dispatcher section of the microarchitecture notes, and
+``unit_disp_drain``).
 
 ``o_perf_busy`` is high in the cycle after an issue slot that belongs to a
 context in ROOT or SEARCH, and ``o_perf_visit`` in the cycle after S1 issues
@@ -643,4 +644,5 @@ Known weaknesses
   by 4.2 to 120.6 ps, on the child u of S2 and the enumerator's level
   state from the S4 compare (see Synthesis).
 * Four contexts of one engine that end close together with long results
-  queue at the result buffer, as described under Contexts.
+  queue at the result buffer, as described under Contexts. The 29-cycle
+  worst case was worked out by hand, and no proof covers six-beat results.
