@@ -958,16 +958,16 @@ default branch in the RTL as a don't-care.
 
 ``jsd_qrd`` is proved by part, in its own subsection.
 
-``make pnr-netlist JOBS=3`` (mm) passed with the synthesis script that reads
-the LEF, on the RTL before this round's engine and dispatcher changes, and
-was not run again on the final RTL: the
-one-engine top (855,128 cells, 194,439 registers, synthesized in 130 s) ran
-``back_to_back`` in 24 s and the reset check in 9 s.
-``make pnr-netlist VARIANT=stream`` passed on the stream top with the
-64-entry y queue: the one-engine top (834,915 cells, 191,060 registers,
-synthesized in 282 s with 3 threads) ran ``back_to_back`` in 22 s, with the
-same 1,002 cycles, 34 vectors and worst latencies as the RTL, and the reset
-check in 6 s, with all 7 control outputs known.
+``make pnr-netlist`` passed on the final RTL in both builds (``JOBS=2``,
+``SYNTH_THREADS=2``). The one-engine mm top (895,449 cells, 199,018
+registers, synthesized in 478 s) ran ``back_to_back`` in 15 s and the reset
+check in 5 s. The one-engine stream top (874,621 cells, 195,637 registers,
+synthesized in 181 s) ran ``back_to_back`` in 11 s and the reset check in
+2 s, with all 7 control outputs known. Earlier on this round, before the
+engine and dispatcher changes, the stream top ran ``back_to_back`` with the
+same 1,002 cycles, 34 vectors and worst latencies as the RTL. The engine
+progress checker binds to internal engine state, which the netlist does
+not keep, so it is left out of the netlist test.
 
 Sorted QR proof by part
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -1019,16 +1019,14 @@ step 2 in 240 s and step 3 in 123 s).
 Not run
 -------
 
-- Layout of ``jsd_qrd`` (488,853 cells, 145 macros) to the end. Its run
-  with the final SDC and config was stopped in detailed routing, for lack of
-  time, while it still had 1,626 violations. After
-  global routing it had 566,912 cells on a die of 423,632 um², and the
-  flow's own worst setup and hold slacks were -462.3 ps and +4.9 ps. Its
-  clock tree came out with 93.1 ps of skew, over the 50 ps bound, which the
-  layout tool let pass. An earlier run was stopped in global placement so
-  that the smaller units could use its share of the machine.
-- A layout of ``jsd_hbuf`` that meets hold at BC (see the layout results).
-- ``make pnr-netlist`` (mm) on the final RTL of this round.
+- ``make pnr`` in one call. Its steps were run one by one on the final RTL
+  (``make pnr-layout``, ``make pnr-equiv``, ``make qrd-pnr``,
+  ``make qrd-equiv`` and ``make pnr-netlist`` for both builds), with the QR
+  parts laid out from the netlist of ``make qrd-synth`` on the QR's final
+  RTL.
+- Layout of the top of ``jsd_qrd`` (tags, row stores and output), and of the
+  whole unit past global routing.
 - Hold timing in synthesis, which the synthesis tool does not check. Hold is
   only timed in layout.
-- ``make synth VARIANT=stream``.
+- ``make synth VARIANT=stream`` on the final RTL. Its one run was on the RTL
+  before this round's engine changes and the register in ``jsd_hbuf``.
