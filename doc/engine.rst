@@ -635,14 +635,25 @@ buffer. The enumerator's level state passes alone by 395.8 ps and misses in
 the full build by 77.8 ps, so its wires grow more than those of any other
 engine path.
 
+A later ``make synth`` on the final RTL, which differs from this one only
+in ``jsd_hbuf``, gave -244.6 ps, with the context of S4 into the registers
+of ``jsd_llr`` worst in one engine (780 endpoints) and the child u down to
+-104.6 ps in nine (implementation notes, section Results). Two changes are
+left for the next round. The R RAM has one macro row, so its wrapper's read
+row register selects nothing, and leaving it out for one row takes that
+buffer off the child u. The child u could also stop at carry-save form in
+S2 and be added in S3 beside the estimate product, which moves work between
+stages and must be written here and reviewed before its RTL changes.
+
 Known weaknesses
 ----------------
 
 * The engine keeps λ̄ and the result in flops, so it is large. The R RAM
   takes eleven 32-word macros for 16 words, half of each macro unused.
 * The engine meets 360 MHz alone by 65.9 ps, and misses in the full build
-  by 4.2 to 120.6 ps, on the child u of S2 and the enumerator's level
-  state from the S4 compare (see Synthesis).
+  by up to 120.6 to 244.6 ps from one run to the next, on the child u of
+  S2, the S4 context into ``jsd_llr`` and the enumerator's level state from
+  the S4 compare (see Synthesis).
 * Four contexts of one engine that end close together with long results
   queue at the result buffer, as described under Contexts. The 29-cycle
   worst case was worked out by hand, and no proof covers six-beat results.
