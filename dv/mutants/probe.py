@@ -43,15 +43,25 @@ def apply(dest, row):
     return None
 
 
+def list_of(test):
+    """The build whose test list holds the test, the mm build first."""
+    for variant in ("mm", "stream"):
+        listed = ROOT / "dv" / "tests" / f"{variant}.list"
+        if any(line.split()[:1] == [test] for line in listed.read_text().splitlines()):
+            return variant
+    return "mm"
+
+
 def run_test(dest, test, sim):
     env = {k: v for k, v in os.environ.items() if k not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
+    variant = list_of(test)
     command = ["make", "--no-print-directory", "test", f"TESTS={test}", f"SIM={sim}",
-               "BUILD_DIR=build", "JOBS=1"]
+               f"VARIANT={variant}", "BUILD_DIR=build", "JOBS=1"]
     result = subprocess.run(command, cwd=dest, capture_output=True, text=True, env=env)
     for line in result.stdout.splitlines():
         match = RESULT_LINE.match(line)
         if match and match.group(2) == test:
-            log = dest / "build" / "mm" / "tests" / test / "run.log"
+            log = dest / "build" / variant / "tests" / test / "run.log"
             text = log.read_text(errors="replace") if log.exists() else ""
             return match.group(1).endswith("PASS"), match.group(3), text
     return None, "the runner printed no result", ""
