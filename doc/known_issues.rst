@@ -107,6 +107,14 @@ waived, which is the limit.
 Weaknesses
 ----------
 
+* ``stream_reset_ring_access`` fails in ``make coverage`` (listed in
+  ``dv/cov/known.txt``). In the 2-engine Verilator build of the stream top,
+  ``a_input_held`` of ``jsd_sif_in`` fires at 2,682 ns, after the test's
+  reset trials and while the input is stalled. The same test passes in
+  ``make test VARIANT=stream`` with 12 engines, and the input beat held
+  its value for the cycles before the failure. The cause has not been
+  found, so it may be a fault of the block, of the stream source of the
+  testbench or of the simulator.
 * The dispatcher's load and drain allowance is 41 cycles, the worst case
   worked out by hand for one engine whose result bus takes every beat
   (three six-beat results queued ahead at 8x8 4096-QAM soft output).

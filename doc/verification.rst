@@ -606,11 +606,9 @@ once. ``COV_BUILDS=mm`` or ``COV_BUILDS=stream`` runs one list alone.
 A Verilator build of the 12-engine top level took about 55 minutes, so the
 top-level tests run here on builds with 2 engines (``COV_ENGINES`` for the
 mm top, ``COV_STREAM_ENGINES`` for the stream top), beside the 12-engine
-builds that ``make test`` runs in the simulator. In the mm build the
+builds that ``make test`` runs in the simulator. In both builds the
 ``inflight`` cover figure asks for the 8 contexts of the 2 engines in place
-of 48. The stream testbench top does not cap the figure yet, so
-``stream_abort_full`` and ``stream_reset_full`` fail here on it and are
-listed in ``dv/cov/known.txt``. ``top_one_engine`` is skipped, because it
+of 48. ``top_one_engine`` is skipped, because it
 needs a third top-level build and its scenario runs in the 2-engine build
 anyway. Each testbench and parameter set is built once per run and shared
 by its tests, and both top-level testbenches take their test file as a
@@ -830,6 +828,8 @@ P5     ring read-back check of        a ring window write lands without its acce
 P6     ``a_up_rank_late`` of          mutant M35, the copy of the diagonal that forms  ``unit_eng``
        ``jsd_eng_turn``               the late quadrature rank keeps its old value
 P7     model check of ``unit_eng``    the same as P6, default simulator only           ``unit_eng``
+P8     ``a_input_held`` of            the testbench's stream source flips the last     ``unit_sif_``
+       ``jsd_sif_in``                 flag of a beat while it waits for a ready        ``backpressure``
 =====  =============================  ===============================================  ============
 
 On the tree with the split engine every probe fired in both simulators,
@@ -838,7 +838,10 @@ which for M35 is ``a_up_rank_late``, so the testbench's own comparison with
 the model is probed in the default simulator alone, where it reported
 wrong LLR lanes, levels and visit counts of vectors 16 and 17. The default
 simulator took 29 s for the seven rows and Verilator 5 min 48 s for six,
-with its builds, on a machine at a load of about 40.
+with its builds, on a machine at a load of about 40. P8 was added later,
+when ``a_input_held`` fired in the coverage build of
+``stream_reset_ring_access`` (see the known issues), and fired in both
+simulators. Tests of the stream list run with ``VARIANT=stream``.
 
 Assertions in generate loops
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
