@@ -828,8 +828,8 @@ P5     ring read-back check of        a ring window write lands without its acce
 P6     ``a_up_rank_late`` of          mutant M35, the copy of the diagonal that forms  ``unit_eng``
        ``jsd_eng_turn``               the late quadrature rank keeps its old value
 P7     model check of ``unit_eng``    the same as P6, default simulator only           ``unit_eng``
-P8     ``a_input_held`` of            the testbench's stream source flips the last     ``unit_sif_``
-       ``jsd_sif_in``                 flag of a beat while it waits for a ready        ``backpressure``
+P8     ``a_input_held`` of            the testbench's stream source flips the last     ``unit_sif_backpressure``
+       ``jsd_sif_in``                 flag of a beat while it waits for a ready
 =====  =============================  ===============================================  ============
 
 On the tree with the split engine every probe fired in both simulators,
