@@ -730,13 +730,19 @@ machine or on 2 cores.
 Both builds
 ^^^^^^^^^^^
 
-``make coverage JOBS=3 COV_TOP_BUILD_JOBS=1 COV_BUILD_JOBS=1`` on the tree
-with the stream list ran 250 tests: 244 passed, and the six that failed,
-all known, were the four rate tests of the mm list and ``stream_abort_full`` and
-``stream_reset_full`` (see above). ``stream_util_4x4_16`` passed there, as
-2 engines are busy in every cycle at that input rate, but stays a known
-issue of its list. All 114 covergroup bins were hit. The stream testbench
-has no covergroups.
+``make coverage`` on the final tree of this round, run as ``.ci/run`` runs
+it on 8 cores, ran 260 tests: 255 passed, and the five that failed, all
+known, were the four rate tests of the mm list and
+``stream_reset_ring_access`` (see the known issues). It measured 2648 of
+2661 lines (99.5%) and 1367 of 1380 branches (99.1%), with ``jsd_sif`` at
+129 of 129 lines and 120 of 122 branches, and hit all 114 covergroup bins.
+The table below is from the first run with the stream list (``make coverage
+JOBS=3 COV_TOP_BUILD_JOBS=1 COV_BUILD_JOBS=1``), before the engine split
+and this round's later checks, in which ``stream_abort_full`` and
+``stream_reset_full`` also failed on their ``inflight`` cover figure, since
+capped. ``stream_util_4x4_16`` passes here, as 2 engines are busy in every
+cycle at that input rate, but stays a known issue of its list. The stream
+testbench has no covergroups.
 
 ==============  ============  ======  ============  ======  ========
 unit            lines         %       branches      %       excluded
