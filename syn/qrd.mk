@@ -2,9 +2,11 @@
 # The QR is too large to lay out whole in useful time, so it is synthesized
 # once with the loader and the four column steps kept as modules with the
 # ports of their text, and each of them is laid out alone from the common
-# config and SDC. The equivalence proof goes by part as well: each kept
-# module against its own RTL, and the rest of the unit (tags, row stores and
-# output) with the kept modules as boxes in both designs.
+# config and SDC. The rest of the unit (tags, row stores and output) is cut
+# out as a sixth part, jsd_qrd_top, whose ports are the unit's own and every
+# bit that links it to a kept module. The equivalence proof goes by part as
+# well: each kept module against its own RTL, and the top with the kept
+# modules as boxes in both designs.
 QRD_DIR = $(BUILD_DIR)/synth/$(VARIANT)/qrd
 QRD_SYNTH_DIR = $(QRD_DIR)/synth
 QRD_NETLIST = $(QRD_SYNTH_DIR)/jsd_qrd.v
@@ -16,7 +18,8 @@ QRD_LAYOUT_DIR = $(QRD_DIR)/layout
 QRD_PARTS := load:jsd_qrd_load:- step0:jsd_qrd_step:0 step1:jsd_qrd_step:1 \
 	step2:jsd_qrd_step:2 step3:jsd_qrd_step:3
 QRD_PART_NAMES := $(foreach part,$(QRD_PARTS),$(word 1,$(subst :, ,$(part))))
-QRD_SELECTED = $(if $(PART),$(PART),$(QRD_PART_NAMES))
+QRD_LAYOUT_PARTS := $(QRD_PART_NAMES) top
+QRD_SELECTED = $(if $(PART),$(PART),$(QRD_LAYOUT_PARTS))
 qrd_field = $(word $(2),$(subst :, ,$(filter $(1):%,$(QRD_PARTS))))
 qrd_module = $(call qrd_field,$(1),2)
 qrd_parameters = $(if $(filter -,$(call qrd_field,$(1),3)),,P=$(call qrd_field,$(1),3))
@@ -41,8 +44,9 @@ qrd-synth:
 	@$(MAKE) --no-print-directory qrd-split
 
 # Each part's module is written to a file of its own, under the name of its
-# RTL module. In the top the steps are named by their P, as the proof names
-# the boxes of the reference.
+# RTL module. In the unit's top the steps are named by their P, as the proof
+# names the boxes of the reference. The cut of the top and the unit's top
+# rebuilt around it are written last.
 QRD_CUT := index($$0, "module " from "(") == 1 { sub("^module " from, "module " to); found = 1 } \
 	found { print } found && /^endmodule/ { exit }
 qrd-split:
@@ -56,8 +60,10 @@ qrd-split:
 	  echo "$(part): $$module, $$(grep -c ';' $(QRD_PART_DIR)/$(part).v) statements";)
 	@awk -v from=jsd_qrd -v to=jsd_qrd '$(QRD_CUT)' $(QRD_NETLIST) \
 	  | sed -E 's/^  jsd_qrd_step__[0-9a-f]+ (.g_step\[([0-9])\]\.u_step )/  jsd_qrd_step__P\2 \1/' \
-	  > $(QRD_PART_DIR)/top.v
-	@grep -q '^endmodule' $(QRD_PART_DIR)/top.v || { echo "qrd-split: jsd_qrd not found"; exit 1; }
+	  > $(QRD_PART_DIR)/unit.v
+	@grep -q '^endmodule' $(QRD_PART_DIR)/unit.v || { echo "qrd-split: jsd_qrd not found"; exit 1; }
+	@$(PYTHON) syn/qrd_top_cut.py $(QRD_PART_DIR)/unit.v --kept $(QRD_KEPT) \
+	  --part $(QRD_PART_DIR)/top.v --wrapper $(QRD_PART_DIR)/top_wrapper.v
 
 # LAYOUT
 # Every part takes the common config and SDC, as a unit of the build does.
@@ -84,13 +90,14 @@ qrd-pnr:
 
 # EQUIVALENCE BY PART
 # NETLIST=routed takes each part's final layout netlist and NETLIST=synth its
-# cut of the synthesized netlist. The top (tags, row stores and output) is not
-# laid out, so it is proved from the synthesized netlist in both cases, with
-# the loader and the steps as boxes. A step is proved against jsd_qrd_step
-# with its own P, given in a file list of its own.
+# cut of the synthesized netlist. The top is proved as the unit's top with the
+# loader and the steps as boxes: from the synthesized netlist, or from the
+# routed cut inside the unit's top rebuilt around it. A step is proved against
+# jsd_qrd_step with its own P, given in a file list of its own.
 QRD_EQUIV_DIR = $(QRD_DIR)/equiv/$(NETLIST)
 QRD_EQUIV_PARTS = $(if $(PART),$(PART),$(QRD_PART_NAMES) top)
 qrd_equiv_netlist = $(if $(filter synth,$(NETLIST)),$(QRD_PART_DIR)/$(1).v,$(QRD_LAYOUT_DIR)/$(1)/results/asap7/$(call qrd_module,$(1))/base/6_final.v)
+QRD_TOP_ROUTED = $(QRD_LAYOUT_DIR)/top/results/asap7/jsd_qrd_top/base/6_final.v
 
 qrd-equiv:
 	@case "$(NETLIST)" in routed|synth) ;; \
@@ -101,12 +108,19 @@ qrd-equiv:
 	for part in $(QRD_EQUIV_PARTS); do \
 	  start=$$(date +%s); \
 	  if [ $$part = top ]; then \
-	    echo "equivalence of the QR top, synthesized netlist"; \
+	    if [ $(NETLIST) = synth ]; then \
+	      netlist=$(QRD_PART_DIR)/unit.v; \
+	    else \
+	      netlist=$(QRD_EQUIV_DIR)/top_routed.v; \
+	      test -s $(QRD_TOP_ROUTED) && cat $(QRD_PART_DIR)/top_wrapper.v $(QRD_TOP_ROUTED) > $$netlist \
+	        || { rm -f $$netlist; echo "qrd-equiv: no routed netlist of the top at $(QRD_TOP_ROUTED)"; }; \
+	    fi; \
+	    echo "equivalence of the QR top, $(NETLIST) netlist $$netlist"; \
 	    EQUIV_CELL_LIBS="$(SYNTH_CELL_LIBS)" EQUIV_MACRO_LIBS="$(SYNTH_MACRO_LIBS)" \
 	    EQUIV_THREADS=$(EQUIV_THREADS) EQUIV_WALL_S=$(EQUIV_WALL_S) \
-	      tools/equiv_boxed.sh $(QRD_EQUIV_DIR)/top jsd_qrd rtl/jsd_$(VARIANT).f $(QRD_PART_DIR)/top.v \
+	      tools/equiv_boxed.sh $(QRD_EQUIV_DIR)/top jsd_qrd rtl/jsd_$(VARIANT).f $$netlist \
 	      $(QRD_SYNTH_DIR)/stages $(QRD_KEPT) || status=1; \
-	    kind=synth; \
+	    kind=$(NETLIST); \
 	  else \
 	    eval "module=\$$module_$$part parameters=\$$parameters_$$part netlist=\$$netlist_$$part"; \
 	    test -n "$$module" || { echo "qrd-equiv: no part $$part"; exit 1; }; \
