@@ -151,7 +151,8 @@ AXI and AXI-Stream ports is low, ``o_apb_pready`` is low, ``o_irq`` is low
 and both trace valids are low. No transfer is accepted in reset. An APB
 access that has not completed when ``i_rst_n`` is first sampled low never
 completes, and a write that did not complete changes no register and no
-descriptor word. In the
+descriptor word. An access whose setup phase falls in reset never
+completes either. In the
 first cycle after ``i_rst_n`` is sampled high the APB port accepts an
 access and completes it with the reset values of the registers. The
 AXI and AXI-Stream ports complete no transfer at the first rising edge

@@ -96,7 +96,21 @@ module jsd_csr
     end
   end
 
-  assign apb_access = i_rst_n && i_apb_psel && i_apb_penable;
+  // An access phase is taken only after its own setup phase was seen. An
+  // access that was up when the reset input fell, or whose setup phase fell
+  // in the reset, never completes. The setup wins over the reset because
+  // jsd_top opens PSEL one edge before this unit leaves its reset.
+  logic setup_seen_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_apb_psel && !i_apb_penable) begin
+      setup_seen_r <= 1'b1;
+    end else if (!i_rst_n || apb_done) begin
+      setup_seen_r <= 1'b0;
+    end
+  end
+
+  assign apb_access = i_rst_n && i_apb_psel && i_apb_penable && setup_seen_r;
   assign word_addr  = addr_r;
   assign win_sel    = addr_r[APB_ADDR_W-1:RING_LSB] == REG_RING[APB_ADDR_W-1:RING_LSB];
   assign stat_sel   = addr_r[APB_ADDR_W-1:STAT_LSB] == REG_JOB_STAT[APB_ADDR_W-1:STAT_LSB];
@@ -491,10 +505,14 @@ module jsd_csr
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_launch_valid |-> rung_mask[o_launch.job]);
 
-  a_setup_first :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_apb_psel && i_apb_penable |-> $past(
-      i_apb_psel
-  ));
+  a_setup_seen :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_apb_psel && i_apb_penable && $past(
+      i_apb_psel && !i_apb_penable
+  ) |-> setup_seen_r);
+
+  a_unseen_access_waits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_apb_psel && i_apb_penable && !setup_seen_r |-> !o_apb_pready);
 
   // A waiting access may be left only when the reset input falls. The input
   // drops PSEL at once and reaches this unit through a register in jsd_top,

@@ -516,6 +516,66 @@ module jsd_csr_tb
     rd_check(12'h800 + 12'd72, 32'h1111_2222);
     rd_check(REG_PROD_IDX, 32'd0);
 
+    // ACCESS KEPT UP THROUGH A RESET
+    // The requester keeps its access phase up while the reset input is low.
+    // The block gates PSEL with the reset input, and the unit's reset copy
+    // falls and rises one edge after it. The write must never complete, nor
+    // must the access after the reset pick up the captured setup.
+    wr(REG_IRQ_ENABLE, 32'd0);
+    @(negedge clk);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b1;
+    paddr   = REG_IRQ_ENABLE;
+    pwdata  = 32'd7;
+    pstrb   = 4'hF;
+    @(negedge clk);
+    psel    = 1'b0;  // reset input low, PSEL gated
+    penable = 1'b1;
+    @(posedge clk);
+    rst_n <= 1'b0;
+    repeat (3) @(posedge clk);
+    @(negedge clk);
+    psel = 1'b1;  // reset input high again, the unit one edge later
+    @(negedge clk);
+    rst_n = 1'b1;
+    for (int cycle = 0; cycle < 20; cycle++) begin
+      @(posedge clk);
+      expect_eq("kept access never completes", 64'(pready), 64'd0);
+    end
+
+    // Only a reset ends the hanging access.
+    @(negedge clk);
+    psel    = 1'b0;
+    penable = 1'b0;
+    @(posedge clk);
+    rst_n <= 1'b0;
+    repeat (2) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    rd_check(REG_IRQ_ENABLE, 32'd0);
+
+    // SETUP IN THE LAST EDGE OF THE UNIT'S RESET
+    // The block opens PSEL one edge before the unit leaves reset, so a setup
+    // phase seen at that edge is taken.
+    @(negedge clk);
+    rst_n   = 1'b0;
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b1;
+    paddr   = REG_IRQ_ENABLE;
+    pwdata  = 32'd5;
+    pstrb   = 4'hF;
+    @(negedge clk);
+    rst_n   = 1'b1;
+    penable = 1'b1;
+    @(posedge clk);
+    expect_eq("first access after reset completes", 64'(pready), 64'd1);
+    @(negedge clk);
+    psel    = 1'b0;
+    penable = 1'b0;
+    rd_check(REG_IRQ_ENABLE, 32'd5);
+
     if (failures == 0) begin
       $display("%0d checks", checks);
       $display("TEST PASSED");
