@@ -105,6 +105,7 @@ $(eval $(call hbuf_disp_test,unit_disp_utilization,disp,DV_DISP_SOURCES,SCENARIO
 $(eval $(call hbuf_disp_test,unit_disp_reset,disp,DV_DISP_SOURCES,SCENARIO=0 RESET_AT=500))
 $(eval $(call hbuf_disp_test,unit_disp_killed_backlog,disp,DV_DISP_SOURCES,SCENARIO=3))
 $(eval $(call hbuf_disp_test,unit_disp_few_contexts,disp,DV_DISP_SOURCES,SCENARIO=0 CONTEXTS_USED=2))
+$(eval $(call hbuf_disp_test,unit_disp_killed_wrap,disp,DV_DISP_SOURCES,SCENARIO=4))
 
 # $(1) rule, $(2) parameters
 define dma_unit_test

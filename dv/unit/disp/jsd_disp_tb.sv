@@ -1,7 +1,9 @@
 // Test of jsd_disp with stub channel store, engines and reorder buffer.
 // SCENARIO 0 runs random jobs, 1 the 8x8 4096-QAM budget-128 burst into 48
-// idle contexts, 2 the utilization operating point, and 3 a killed job
-// queued behind a long search and ahead of a small-budget job.
+// idle contexts, 2 the utilization operating point, 3 a killed job
+// queued behind a long search and ahead of a small-budget job, and 4 killed
+// jobs of 56 to 68 vectors between live ones, so that 59 to 71 entries are
+// allocated from one grant to the next and the tags wrap in between.
 module jsd_disp_tb
   import jsd_pkg::*;
 #(
@@ -111,6 +113,7 @@ module jsd_disp_tb
     int        grant_cycle;
     int        ready_cycle;  // result at the reorder buffer
     bit        ready;
+    bit        granted;
   endclass
   /* verilator lint_on DECLFILENAME */
   /* verilator lint_on UNUSEDSIGNAL */
@@ -471,7 +474,6 @@ module jsd_disp_tb
   int         window_cycles = 0;
   int         window_start = 0;
   int         stall_cycles = 0;
-  int         last_grant_tag = -1;
 
   function automatic jsd_load_t expected_beat(vec_c v, int m, int c);
     jsd_load_t b;
@@ -523,9 +525,9 @@ module jsd_disp_tb
               if (ctx_state[c] != CTX_IDLE || !ctx_req[c])
                 fail($sformatf("context %0d granted without a request", c));
               ctx_vec[c] = by_tag[load.hdr.tag];
-              if (last_grant_tag >= 0 && int'(load.hdr.tag) == last_grant_tag)
-                fail("tag granted twice");
-              last_grant_tag = int'(load.hdr.tag);
+              if (ctx_vec[c] == null || ctx_vec[c].granted || ctx_vec[c].dropped || ctx_vec[c].vr.eoj)
+                fail($sformatf("tag %0d granted without a live entry waiting", load.hdr.tag));
+              else ctx_vec[c].granted = 1'b1;
               ctx_state[c] = CTX_LOAD;
               ctx_beat[c] = 0;
               live_granted++;
@@ -584,6 +586,14 @@ module jsd_disp_tb
         kill_job   = first_job + 1;
         kill_after = 0;
       end
+      4: begin
+        for (int k = 0; k <= 12; k++) begin
+          add_job(first_job + 2 * k, 2, 1, 1'b1, 1'b0, 4, 2, 1, 1'b0);
+          add_job(first_job + 2 * k + 1, 2, 1, 1'b1, 1'b0, 4, 56 + k, 1, 1'b0);
+          killed[first_job+2*k+1] = 1'b1;
+        end
+        add_job(first_job + 26, 2, 1, 1'b1, 1'b0, 4, 2, 1, 1'b0);
+      end
       default: begin
         for (int job = first_job; job < first_job + JOBS; job++) begin
           automatic int nt = $urandom_range(1, NT_MAX);
@@ -632,7 +642,7 @@ module jsd_disp_tb
     vectors_total = 0;
     released = 0;
     source_done = 1'b0;
-    last_grant_tag = -1;
+    foreach (by_tag[t]) by_tag[t] = null;
     repeat (3) begin
       @(negedge clk);
       if (vrec_ready || rreq_valid || rrsp_ready || jobend_valid || load_valid || alloc_valid
