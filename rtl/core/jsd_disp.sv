@@ -724,24 +724,14 @@ module jsd_disp
   // Allocation in record order: tags come back consecutively.
   logic             tag_seen_r;
   logic [ROB_W-1:0] tag_last_r;
-  logic [ROB_W-1:0] tag_granted_r;
-  logic             granted_seen_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      tag_seen_r     <= 1'b0;
-      tag_last_r     <= '0;
-      granted_seen_r <= 1'b0;
-      tag_granted_r  <= '0;
-    end else begin
-      if (alloc_fire) begin
-        tag_seen_r <= 1'b1;
-        tag_last_r <= i_alloc_tag;
-      end
-      if (grant) begin
-        granted_seen_r <= 1'b1;
-        tag_granted_r  <= c_tag_r;
-      end
+      tag_seen_r <= 1'b0;
+      tag_last_r <= '0;
+    end else if (alloc_fire) begin
+      tag_seen_r <= 1'b1;
+      tag_last_r <= i_alloc_tag;
     end
   end
 
@@ -749,15 +739,48 @@ module jsd_disp
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       alloc_fire && tag_seen_r |-> i_alloc_tag == tag_last_r + 1'b1);
 
-  logic [ROB_W-1:0] grant_step;
-  logic [ROB_W-1:0] alloc_span;
+  // Grants in allocation order. The tags of the live entries that are
+  // allocated and not yet granted are queued, and each grant must take the
+  // oldest. A distance between tags would not do, because killed entries
+  // and end markers are allocated and released without a grant, so the
+  // tags can wrap any number of times from one grant to the next.
+  localparam int unsigned WAIT_DEPTH = 4;
+  localparam int unsigned WAIT_W = $clog2(WAIT_DEPTH);
 
-  assign grant_step = c_tag_r - tag_granted_r;
-  assign alloc_span = tag_last_r - tag_granted_r;
+  logic [WAIT_DEPTH-1:0][ROB_W-1:0] wait_tag_r;
+  logic [  WAIT_W:0]                wait_count_r;
+  logic [WAIT_W-1:0]                wait_put;
+  logic                             alloc_live;
+
+  assign alloc_live = alloc_fire && !o_alloc.eoj && !o_alloc.killed;
+  assign wait_put   = WAIT_W'(wait_count_r - (WAIT_W + 1)'(grant));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wait_count_r <= '0;
+    end else begin
+      wait_count_r <= wait_count_r + (WAIT_W + 1)'(alloc_live) - (WAIT_W + 1)'(grant);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (grant) begin
+      for (int i = 0; i < WAIT_DEPTH - 1; i++) begin
+        wait_tag_r[i] <= wait_tag_r[i+1];
+      end
+    end
+    if (alloc_live) begin
+      wait_tag_r[wait_put] <= i_alloc_tag;
+    end
+  end
 
   a_grant_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      grant && granted_seen_r |-> grant_step != '0 && grant_step <= alloc_span);
+      grant |-> wait_count_r != '0 && c_tag_r == wait_tag_r[0]);
+
+  // Only the head and one entry behind it can wait for a grant.
+  a_grant_waiting_two :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wait_count_r <= 2);
 `endif
 
 endmodule
