@@ -381,6 +381,29 @@ the latest search end, is stricter than needed. At the utilization point
 48 unreleased vectors would add 64 cycles to a search end of
 4 x budget + 32 and block grants in steady state.
 
+Grant order
+-----------
+
+Live vectors are granted in the order of their reorder-buffer entries.
+Killed vectors and end markers also take an entry each, but they are never
+granted and leave without a search. Any number of entries can therefore be
+allocated and released between two grants, and the 6-bit tags can wrap in
+between. In the stream build, for example, the y records that the
+ingress took in before an abort still reach ``jsd_disp``, each as a killed
+vector. In ``stream_abort_stalled_next`` the last live vector of job 0 is
+followed by 62 killed vectors and its end marker, so the first vector of
+job 1 gets the same tag as that last grant, 64 entries later.
+
+The simulation check ``a_grant_in_order`` of ``jsd_disp`` therefore keeps
+the tags of the live entries that are allocated and not yet granted, and
+requires every grant to take the oldest of them. At most two wait, the head
+and one entry behind it (``a_grant_waiting_two``). The check used to compare
+tag distances from the last grant, which read 64 entries as none, so it
+fired on that grant although the logic was right. The logic did not change.
+``unit_disp_killed_wrap`` puts killed jobs of 56 to 68 vectors between live
+jobs of two vectors, so that 59 to 71 entries are allocated from one grant
+to the next. It fails with the old check and passes with the new one.
+
 Q^H requests
 ------------
 
