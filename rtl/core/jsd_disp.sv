@@ -748,8 +748,8 @@ module jsd_disp
   localparam int unsigned WAIT_W = $clog2(WAIT_DEPTH);
 
   logic [WAIT_DEPTH-1:0][ROB_W-1:0] wait_tag_r;
-  logic [  WAIT_W:0]                wait_count_r;
-  logic [WAIT_W-1:0]                wait_put;
+  logic [      WAIT_W:0]            wait_count_r;
+  logic [    WAIT_W-1:0]            wait_put;
   logic                             alloc_live;
 
   assign alloc_live = alloc_fire && !o_alloc.eoj && !o_alloc.killed;
