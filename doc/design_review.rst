@@ -566,3 +566,515 @@ was written in RTL.
      - ``unit_eng_limit`` runs 40 soft vectors whose model trace has a
        later leaf that replaces x_ML at a lower metric, and compares every
        LLR with the model.
+
+
+Registers without reset
+-----------------------
+
+Control state is reset and most datapath registers are not. We read every
+module of the block's RTL, the common parts included, and listed each
+register or group of registers that has no reset. For each we looked for a
+path by which its value, before it is first written after reset, reaches a
+control decision, a port while that port's valid is high, or a register that
+is reset. The table gives the reset bit that guards every such use. Where no
+single bit does, the verdict says what else guards it, and the notes below
+the tables give one sentence each. Registers read only by assertions are
+left out. RAM contents are covered at the end.
+
+The verdicts are:
+
+* guarded: every use is qualified by the reset bit in the third column;
+* latency: the value is always written before it is read, by a fixed
+  pipeline order that no bit records;
+* hazard: the value can reach control before it is written.
+
+One hazard was found (X1, ``jsd_csr``). It was shown by a run of
+``jsd_csr`` alone in the simulator, with the reset copy and the port gating
+of ``jsd_top`` modelled, outside the test list. No test in the lists
+covers it yet, because no scenario starts an APB access while the reset
+input is low or keeps one up past the end of a reset.
+
+Common parts and top level
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 32 35 15
+
+   * - Module
+     - Register
+     - Guarded by
+     - Verdict
+   * - ``jsd_fifo``
+     - ``mem_r``, ``out_data_r``
+     - ``count_r``, ``out_count_r``, ``stored_r``
+     - guarded
+   * - ``jsd_skid``
+     - ``out_data_r``, ``skid_data_r``
+     - ``out_valid_r``, ``skid_valid_r``
+     - guarded
+   * - ``jsd_ram_1p``, ``jsd_ram_2p``
+     - ``mem_r``, read data register (flop build)
+     - the caller's read enable and the valid beside it
+     - guarded
+   * - ``jsd_top``
+     - ``rst_n_r`` and the reset copies of every unit and engine
+     - none, they follow ``i_rst_n`` one edge late (note N1)
+     - guarded
+
+Control and status
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 32 35 15
+
+   * - Module
+     - Register
+     - Guarded by
+     - Verdict
+   * - ``jsd_csr``
+     - ``addr_r``, ``write_r``, ``whole_r``, ``prod_new_r``
+     - none, loaded by a setup phase seen through the gated PSEL (X1)
+     - hazard
+   * - ``jsd_csr_ring``
+     - ``desc_r``
+     - ``state_r`` (loaded in ``L_FETCH``, read from ``L_DIVIDE``)
+     - guarded
+   * - ``jsd_csr_ring``
+     - record sizes, partial products, region sizes, ``bad_r``
+     - ``state_r`` (written in ``L_DIVIDE`` to ``L_END``, read after)
+     - guarded
+   * - ``jsd_csr_ring``
+     - ``launch_r``
+     - ``launch_valid_r``
+     - guarded
+
+Data mover, mm build
+~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 32 35 15
+
+   * - Module
+     - Register
+     - Guarded by
+     - Verdict
+   * - ``jsd_dma``
+     - ``jobs_r``
+     - ``job_wr_r``, ``job_rd_r`` (``job_valid``)
+     - guarded
+   * - ``jsd_dma``
+     - ``bus_err_job_r``, ``retire_job_r``
+     - ``bus_err_valid_r``, ``retire_valid_r``
+     - guarded
+   * - ``jsd_dma_hfetch``
+     - ``sc_start_r``, ``alloc_words_r``, ``alloc_beats_r``, ``issued_r``,
+       ``addr_r``
+     - ``active_r`` (loaded while it is low)
+     - guarded
+   * - ``jsd_dma_hfetch``
+     - ``beats_r``, ``whole_r``
+     - ``size_ok_r``, ``size_exact_r``
+     - guarded
+   * - ``jsd_dma_yfetch``
+     - ``left_r``, ``addr_r``
+     - ``active_r``
+     - guarded
+   * - ``jsd_dma_hpack``, ``jsd_dma_ypack``
+     - ``buf_r``
+     - ``count_r``
+     - guarded
+   * - ``jsd_dma_hpack``, ``jsd_dma_ypack``
+     - ``left_r``, ``sc_r``, ``group_pos_r``, ``burst_beat_r``,
+       ``slot_end_r``, ``cmd_end_r``
+     - ``active_r``
+     - guarded
+   * - ``jsd_dma_rbuf``
+     - ``out_data_r``
+     - ``out_count_r``
+     - guarded
+   * - ``jsd_dma_rd``
+     - ``arstream_r``, ``araddr_r``, ``arbeats_r``
+     - ``arvalid_r``
+     - guarded
+   * - ``jsd_dma_rd``
+     - ``err_job_r``
+     - ``err_valid_r``
+     - guarded
+   * - ``jsd_dma_wr``
+     - ``wptr_r``, ``cur_data_r``, ``cur_strb_r``
+     - ``fresh_r``
+     - guarded
+   * - ``jsd_dma_wr``
+     - ``baddr_r``
+     - ``bcount_r``
+     - guarded
+   * - ``jsd_dma_wr``
+     - ``awcur_r``; ``wdata_r``, ``wstrb_r``, ``wlast_r``
+     - ``awvalid_r``; ``wvalid_r``
+     - guarded
+   * - ``jsd_dma_wr``
+     - ``retire_job_r``, ``err_job_r``
+     - ``retire_valid_r``, ``err_valid_r``
+     - guarded
+
+Data mover, stream build
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 32 35 15
+
+   * - Module
+     - Register
+     - Guarded by
+     - Verdict
+   * - ``jsd_sif``
+     - ``jobs_r``; ``bus_err_job_r``
+     - job pointers; ``bus_err_valid_r``
+     - guarded
+   * - ``jsd_sif_alloc``
+     - ``sc_start_r``
+     - ``active_r``
+     - guarded
+   * - ``jsd_sif_in``
+     - ``job_r``, ``sigma_r``
+     - ``active_r`` (loaded while it is low)
+     - guarded
+   * - ``jsd_sif_in``
+     - ``h_last_beat_r``, ``h_odd_r``, ``y_last_beat_r``, ``last_sc_r``,
+       ``last_pos_r``, ``y_mask_r``, ``hb_r``, ``yb_r``, ``sc_r``, ``pos_r``,
+       ``slot_end_r``
+     - ``active_r`` and ``state_r`` (loaded in ``S_START``)
+     - guarded
+   * - ``jsd_sif_in``
+     - ``half_r``; ``slot_r``; ``ybuf_r``
+     - ``hb_r``; ``state_r`` (set at the group's H end); ``yb_r`` and
+       ``y_mask_r``
+     - guarded
+   * - ``jsd_sif_in``
+     - ``hout_r``
+     - ``hout_valid_r``
+     - guarded
+   * - ``jsd_sif_out``
+     - ``buf_r``; ``retire_job_r``
+     - ``count_r``; ``retire_valid_r``
+     - guarded
+
+Channel store and QR
+~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 32 35 15
+
+   * - Module
+     - Register
+     - Guarded by
+     - Verdict
+   * - ``jsd_hbuf``
+     - ``job_r``, ``nt_r``, ``nr_r``, ``refs_r``
+     - ``busy_r``
+     - guarded
+   * - ``jsd_hbuf``
+     - ``exp_r``
+     - ``ready_r``, or the killed bit (note N2)
+     - guarded
+   * - ``jsd_hbuf``
+     - ``qin_r``, ``qin_singular_r``
+     - ``qin_valid_r``
+     - guarded
+   * - ``jsd_hbuf_stage``
+     - ``out_entry_r``
+     - ``out_count_r``
+     - guarded
+   * - ``jsd_qrd``
+     - ``info_r``; ``out_tag_r``
+     - ``used_r`` (written at allocation); ``out_valid_r``
+     - guarded
+   * - ``jsd_qrd``
+     - ``exponent_r``
+     - none (note N3)
+     - latency
+   * - ``jsd_qrd_load``
+     - ``meta_r``, ``stage_r``, ``mag_r``, ``pos_r``
+     - ``loading_r``, ``full_r``, ``place_valid_r``
+     - guarded
+   * - ``jsd_qrd_load``
+     - ``place_*_r``; ``exp_tag_r``, ``exp_r``; ``reserve_cols_r``
+     - ``place_valid_r``; ``exp_valid_r``; ``reserve_r``
+     - guarded
+   * - ``jsd_qrd_load``
+     - ``emit_*_r``; ``pipe_r``, ``square_r``, ``partial_r``, ``norm_r``
+     - ``emitting_r``; ``pipe_valid_r``
+     - guarded
+   * - ``jsd_qrd_load``
+     - ``min_norm_r``, ``min_stream_r``, ``min_label_r``
+     - ``pipe_valid_r`` and the first column of the matrix (note N4)
+     - guarded
+   * - ``jsd_qrd_step``
+     - ``cur_r``, ``cur_buf_r``, ``cur_cols_r``, ``cur_last_r``,
+       ``count_r``
+     - ``busy_r``
+     - guarded
+   * - ``jsd_qrd_step``
+     - request, read, peel, sum and downdate payload, ``reserve_cols_r``
+     - ``req_valid_r``, ``rd_valid_r``, ``peel_valid_r``, ``sum_valid_r``,
+       ``down_valid_r``, the reserve bits
+     - guarded
+   * - ``jsd_qrd_step``
+     - ``row_r``
+     - ``peel_valid_r`` and the pivot column, which clears it
+     - guarded
+   * - ``jsd_qrd_step``
+     - ``min_norm_r``, ``min_stream_r``, ``min_label_r``
+     - ``down_valid_r`` and column k + 1 of the matrix (note N4)
+     - guarded
+   * - ``jsd_qrd_buf``
+     - ``rd_addr_r``; ``release_cols_r``
+     - ``rd_en_r``; ``release_r``
+     - guarded
+   * - ``jsd_qrd_layer``, ``jsd_qrd_recip``
+     - every stage register
+     - ``valid_r``
+     - guarded
+   * - ``jsd_qrd_delay``
+     - ``line_r``, ``out_r``
+     - the valid of the layer or step beside it
+     - guarded
+
+Q^H y and dispatch
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 32 35 15
+
+   * - Module
+     - Register
+     - Guarded by
+     - Verdict
+   * - ``jsd_qhy``
+     - ``request_slot_r``
+     - ``request_valid_r``
+     - guarded
+   * - ``jsd_qhy``
+     - ``hold_tag_r``
+     - ``cycle_r`` (read only after a record's first cycle)
+     - guarded
+   * - ``jsd_qhy``
+     - ``copy_r``, ``next_copy_r``
+     - ``copy_state_r``, ``next_valid_r``
+     - guarded
+   * - ``jsd_qhy``
+     - ``join_meta_r``, ``join_clip_r``, ``join_ybar_r``
+     - ``join_count_r``, ``clip_done_r``, ``ybar_done_r``
+     - guarded
+   * - ``jsd_qhy_mac``, ``jsd_qhy_clip``
+     - every stage register
+     - ``valid_r``
+     - guarded
+   * - ``jsd_disp``
+     - ``r_hold_r``
+     - ``r_hold_valid_r``
+     - guarded
+   * - ``jsd_disp``
+     - ``alloc_r``, ``alloc_cost3_r``, ``alloc_live_r``
+     - ``alloc_valid_r``, ``b_alloc_done_r``
+     - guarded
+   * - ``jsd_disp``
+     - ``c_rec_r``, ``c_r_r``, ``c_prep_r``, ``c_tag_r``
+     - ``c_valid_r``
+     - guarded
+   * - ``jsd_disp``
+     - ``load_r``
+     - ``load_valid_r``
+     - guarded
+   * - ``jsd_disp_adm``
+     - ``cost3_r``
+     - the release valid of ``jsd_rob`` (note N5)
+     - guarded
+
+Engines
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 32 35 15
+
+   * - Module
+     - Register
+     - Guarded by
+     - Verdict
+   * - ``jsd_eng``
+     - ``s2_ctx_r``, ``s3_ctx_r``, ``s4_ctx_r``
+     - ``state_r`` while they converge (note N6)
+     - latency
+   * - ``jsd_eng``
+     - ``pre_visits_r``, ``pre_path_r``
+     - ``state_r`` (S1 reads them in ``CTX_ROOT`` and ``CTX_SEARCH`` only)
+     - guarded
+   * - ``jsd_eng``
+     - S2 to S4 payload (level, child, pair, rank, directions, diagonal,
+       code, parent metric)
+     - ``s2_visit_r``, ``s2_root_r`` and their S3 and S4 copies
+     - guarded
+   * - ``jsd_eng``
+     - ``path_r``, ``parent_metric_r``
+     - ``state_r`` and the search order (note N7)
+     - guarded
+   * - ``jsd_eng_load``
+     - ``load_*_r``
+     - ``load_hit_r``
+     - guarded
+   * - ``jsd_eng_load``
+     - ``hdr_r``, ``code_r``, ``recip_r``, ``ybar_r``, ``diag_r``,
+       ``diag_shift_r``, ``r_stage_r``, ``o_pre_*_r``
+     - ``state_r`` (every beat is in before ``CTX_ROOT``)
+     - guarded
+   * - ``jsd_eng_calc``, ``jsd_eng_slice``
+     - every stage register
+     - the S2 and S3 valids, ``turn_slice_r``
+     - guarded
+   * - ``jsd_eng_turn``
+     - ``s3_up_*_r``, ``s4_up_*_r``
+     - ``s4_visit_r``
+     - guarded
+   * - ``jsd_eng_turn``
+     - ``turn_pair_r``, ``turn_rank_r``
+     - ``turn_valid_r``, ``turn_slice_r`` and ``state_r``
+     - guarded
+   * - ``jsd_eng_out``
+     - ``queue_r``; ``cap_*_r``
+     - ``queue_count_r``; ``cap_valid_r``
+     - guarded
+   * - ``jsd_eng_res``
+     - result contents and layout, ``last_beat_r``; ``out_r``
+     - ``full_r``; ``out_valid_r``
+     - guarded
+   * - ``jsd_pen``
+     - ``level_r``
+     - ``left_r`` (note N8)
+     - guarded
+   * - ``jsd_pen``
+     - ``sel_*_r`` and the S2 to S4 payload
+     - ``s4_up_found_r`` of the turn; ``s2_valid_r`` to ``s4_valid_r``
+     - guarded
+   * - ``jsd_llr``
+     - ``lml_r``, ``xml_r``, ``key_r``, ``lbar_r``
+     - ``state_r`` (set by the context start), ``have_ml_r``
+     - guarded
+   * - ``jsd_llr``
+     - S2 to S5 payload, ``s5_pick_r``
+     - ``s2_valid_r`` to ``s5_valid_r``, ``s5_write_r``
+     - guarded
+
+Reorder buffer
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 32 35 15
+
+   * - Module
+     - Register
+     - Guarded by
+     - Verdict
+   * - ``jsd_rob``
+     - ``entry_eoj_r``, ``entry_bad_r``, ``entry_job_r``, ``entry_sc_r``
+     - ``entry_valid_r``
+     - guarded
+   * - ``jsd_rob``
+     - ``entry_nbeats_r``
+     - none (note N9)
+     - latency
+   * - ``jsd_rob_prep``, ``jsd_rob_scale``
+     - every stage register
+     - the stage valids, ``wr_valid_r``, ``done_valid_r``
+     - guarded
+   * - ``jsd_rob_scale``
+     - ``xml_store_r``
+     - ``s1_valid_r`` and the first beat of the engine's result
+     - guarded
+   * - ``jsd_rob_out``
+     - ``read_slot_r``, ``return_*_r``
+     - ``reading_r``, ``return_valid_r``
+     - guarded
+   * - ``jsd_rob_out``
+     - ``slot_info_r``, ``slot_rows_r``, ``slot_meta_r``
+     - ``slot_count_r``, ``slot_ready_r``
+     - guarded
+   * - ``jsd_rob_out``
+     - ``head_meta_r``
+     - ``slot_ready_r`` of the head (note N10)
+     - guarded
+   * - ``jsd_rob_out``
+     - ``out_*_r``; ``rel_*_r``
+     - ``out_valid_r``; ``rel_valid_r``
+     - guarded
+
+Notes
+~~~~~
+
+* X1. An APB access phase is completed with the address, direction, strobe
+  test and doorbell value held in the capture registers, which only a setup
+  phase seen through PSEL gated by the reset input loads. If the requester
+  begins its setup phase while ``i_rst_n`` is low, or keeps an access up
+  through a whole reset, the access completes at the second edge that
+  samples ``i_rst_n`` high with the capture of an earlier access or of the
+  start state. In the run, a read of ``ID`` set up in the last reset cycle
+  completed as a write of its PWDATA to ``IRQ_ENABLE`` after a write there
+  before the reset, and from a random start it was decoded at start-state
+  addresses (unmapped, ring window reads and writes). A write of ``CTRL``
+  kept up through the reset completed after it, where the interface
+  specification (Reset behaviour) says it never completes. The unit's own
+  ``a_setup_first`` fires in both runs. The specification does not say
+  whether a requester may begin an access while the reset input is low.
+  Open: either a reset bit set by the capture gates the access phase, or the
+  interface forbids the requester to start or keep an access in reset.
+* N1. Before the first edge the units see their reset copies in the start
+  state and may run for one cycle, but every port handshake is gated by
+  ``i_rst_n`` and all state they change is reset at the next edge (see the
+  verification notes, section Start state).
+* N2. For a slot whose job is killed, ``jsd_hbuf`` answers a Q^H request
+  with ``exp_r`` of a slot that may never have been written, and
+  ``jsd_qhy`` drops that response or uses it only for killed records.
+* N3. The exponent of a tag is written one cycle after the matrix's last
+  beat is placed, and the tag can leave only after every row has passed the
+  column steps, tens of cycles later, while end markers never read it.
+* N4. The minimum searches of the loader and of each column step take the
+  first candidate column of a matrix unconditionally in the same stage as
+  its valid (``tail.first``, ``cand_first``), and the columns of one matrix
+  are never interleaved with another's, so the held minimum is never read
+  before it is set for that matrix.
+* N5. ``cost3_r`` is read at a release tag, and ``jsd_rob`` releases only
+  entries allocated since reset (end markers, which are not written there,
+  get no release).
+* N6. These copies of ``issue_ctx_r`` hold stale or start values when a
+  reset ends and are right from the third edge after it, and in those
+  cycles every context is ``CTX_FREE`` and no load can arrive, so nothing
+  indexed by them is written.
+* N7. ``path_r`` is written when a level is left downwards and read only for
+  the levels above the visited one, and ``parent_metric_r`` is written when
+  a level is entered and read by its visits, so both are always written
+  first within the vector.
+* N8. A context start clears the context's ``left_r`` bits, an entry writes
+  the diagonal, mask, limit and code of the level, and the level's first
+  visit writes ``p0`` and ``up`` in S4 before any later turn reads them.
+* N9. ``entry_nbeats_r`` and the two parameter RAMs of an entry are written
+  four cycles after its allocation, and its first result beat comes after
+  its load and search, so they are written first (the same order that the
+  mutant M10 relies on).
+* N10. ``head_meta_r`` is reloaded at every head drop from the next slot's
+  parameters or from the row return that brings them, and by the head
+  slot's own first return, so it holds the head's parameters whenever the
+  head is ready (``a_head_meta_copy``).
+
+RAM contents are not reset either. Every RAM is read only at addresses that
+a valid wrote since reset, with three exceptions: the descriptor ring, which
+the interface specification leaves unreset, the Q^H slot of a killed job
+(note N2), and an R slot read for a killed job that was not yet written
+(allowed by ``a_read_ready_or_killed`` of ``jsd_hbuf``), whose vector the
+engine ends at its root turn.
