@@ -110,7 +110,8 @@ The stages come to about two adds as follows.
 * S2: every tree is one carry-propagate add behind at most 16 operands
   (six levels of full adders), and the child partial sums stop before the
   add, as a sum and a carry for S3. The residual is formed three times in
-  parallel, as e, e + 8 and 8 - e, so that the magnitude of e plus 8 costs no second add.
+  parallel, as e, e + 8 and 8 - e, so that the magnitude of e plus 8
+  costs no second add.
   The residuals and the child u are written out as carry-save trees that
   end in a carry-select add of 8-bit blocks, each block above the lowest
   formed for both carries in. Written as operators, synthesis built each of
@@ -163,9 +164,9 @@ therefore keeps such selects out of long paths:
   and six bits of the factor for the child u, with the signs of the 2v
   terms apart), the diagonal of 8 - e, the row gates of the level per
   component, the half select of the R word per row and component, the
-  gates of the child's element of R (one per six bits), the mantissa per part of u and
-  dimension, the slice estimate for the candidates, and the context select
-  and write enable of S5 per level.
+  gates of the child's element of R (one per six bits), the mantissa per
+  part of u and dimension, the slice estimate for the candidates, and the
+  context select and write enable of S5 per level.
 * The read addresses of the R RAM and the stack come from their own copies
   of the issue counter and the level, because the macro pins would else
   load the registers that S1 reads (-178 ps in one run).
@@ -319,8 +320,8 @@ the parent's visit (or of the root turn) and S1 of the level's first visit.
   2c (p+1) for the direction u >= 2c p0. Every such bound lies in
   (-2^18, 2^24 - 128], so u is clamped to [-2^24, 2^24 - 1] when it is
   registered for S1, which changes no outcome. A zero diagonal gives
-  p0 = 0 and the direction of u >= 0. A bound is met when u is strictly above c (2p-1)
-  and at most c (2p+1), which gives ties to the lower level.
+  p0 = 0 and the direction of u >= 0. A bound is met when u is strictly
+  above c (2p-1) and at most c (2p+1), which gives ties to the lower level.
 
 The slice and the direction travel with the first visit and are written
 into ``jsd_pen`` in its S4.
@@ -390,7 +391,7 @@ result bus ready, a buffer is busy for n + 2 cycles per result, so a context
 with three results queued ahead of it sends its last beat at most 29 cycles
 after its end turn at 8x8 4096-QAM soft output, where n = 6. The
 dispatcher's admission rule allows 41 cycles for load and drain, which
-covers this queue (dispatcher section of the microarchitecture notes, and
+covers this queue (Jungfrau-SD microarchitecture, section Admission, and
 ``unit_disp_drain``).
 
 ``o_perf_busy`` is high in the cycle after an issue slot that belongs to a
@@ -405,9 +406,9 @@ one driver. Each engine registers the load bus (valid and beat) before any
 use, so a beat's fan-out inside the engine starts from its own flops. The
 request of a context is masked by the registered first beat, so it still
 drops in the cycle after the first beat is on the bus, as the load bus
-contract requires. The kill bits are registered as before. The result bus
-leaves from the output register of the result buffer, and the ready goes to
-that register's enable only.
+contract requires. The kill bits are registered on entry as well (see
+Radius changes and kills). The result bus leaves from the output register
+of the result buffer, and the ready goes to that register's enable only.
 
 The R RAM and the stack are read at ``{ctx, level}`` in S1. The context
 comes from the issue counter and the level from the turn registers (or
@@ -470,9 +471,10 @@ testbench (``dv/unit/eng``): a leaf that lowers the radius while the next
 pair is prepared, a backtrack over several levels, a kill in mid-visit, and
 a level with a single pair. ``unit_eng_limit`` runs 64-PAM levels whose
 staircase passes diagonal 63, and soft vectors in which a later leaf
-replaces x_ML at a lower metric. The cases raised by the design reviews of
-the stage split and of the timing changes are listed in the design review
-with their covers.
+replaces x_ML at a lower metric. The cases raised by the reviews of the
+stage split and of the timing changes are listed with their covers in the
+design review (Design review, sections Engine stage split and Engine
+timing changes).
 
 Synthesis
 ---------
@@ -483,9 +485,9 @@ macro LEFs and the platform's wire RC. The flat figures come from
 ``make synth-units UNIT=jsd_eng``. The figures per module come from the
 same synthesis script run by hand with the engine's modules kept apart,
 which the make target does not offer, and differ from the flat run by a few
-thousand cells. "Before" is the RTL ahead of this round's timing changes
-(the split into modules gave the same netlist, 170,883 cells and -70.1 ps,
-under the earlier settings without LEF).
+thousand cells. "Before" is the RTL ahead of the timing changes described
+in this section (the split into modules gave the same netlist, 170,883
+cells and -70.1 ps, under the earlier settings without LEF).
 
 =================  ==============  ==============  ==============  ==============
 module             cells before    registers       cells after     registers
@@ -545,11 +547,10 @@ With modules kept apart one endpoint misses, the child u (-34.3 ps).
 Synthesis builds each sum written as an operator with a ripple carry chain
 where its own layout estimate calls the clock met, and its report times
 such chains slower than that estimate, so a path within about 50 ps of the
-clock can miss or pass from one run to the next. The runs of this round on
-nearly the same logic gave worst slacks from -57.6 to +11.7 ps. A first
-child u written as one carry-save tree with a carry-select final add timed
-worse (-66.1 ps, from the R RAM read). The form kept later is described
-below.
+clock can miss or pass from one run to the next. Runs on nearly the same
+logic gave worst slacks from -57.6 to +11.7 ps. A first child u written
+as one carry-save tree with a carry-select final add timed worse
+(-66.1 ps, from the R RAM read). The form kept later is described below.
 
 The full mm build (``make synth``, with ``SYNTH_THREADS=2``) on this RTL
 gives the twelve engines -32.1 to -147.3 ps (287 endpoints, -8.7 ns in all),
@@ -562,11 +563,11 @@ left flags from the S4 compare (-47.9 ps), the residual e + 8 (-44.2 ps),
 the enumerator's selection of the pair above (-13.0 ps) and the clip level
 of ``jsd_llr`` in S4 (-3.1 ps). The full run gives each net a wire that
 grows with the area of the whole netlist, and the engines of the run before
-timed at +297.4 ps or more with wires left out (see the implementation
-notes, section "Synthesis and layout timing"). The engine of this round
-was not laid out. On the RTL before, layout kept every endpoint that missed
-in synthesis at +282.7 ps or more after the clock tree, and the engine at
-+230.1 ps after global routing.
+timed at +297.4 ps or more with wires left out (Jungfrau-SD
+implementation, section Synthesis and layout timing). The engine at this
+point was not laid out. On the RTL before, layout kept every endpoint that
+missed in synthesis at +282.7 ps or more after the clock tree, and the
+engine at +230.1 ps after global routing.
 
 Carry-select sums and split compares
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -638,12 +639,14 @@ engine path.
 A later ``make synth`` on the final RTL, which differs from this one only
 in ``jsd_hbuf``, gave -244.6 ps, with the context of S4 into the registers
 of ``jsd_llr`` worst in one engine (780 endpoints) and the child u down to
--104.6 ps in nine (implementation notes, section Results). Two changes are
-left for the next round. The R RAM has one macro row, so its wrapper's read
-row register selects nothing, and leaving it out for one row takes that
-buffer off the child u. The child u could also stop at carry-save form in
-S2 and be added in S3 beside the estimate product, which moves work between
-stages and must be written here and reviewed before its RTL changes.
+-104.6 ps in nine (Jungfrau-SD implementation, section Results). The
+final engine, laid out alone, meets setup and hold at WC and BC
+(Jungfrau-SD implementation, section Layout results). Two changes are left
+open. The R RAM has one macro row, so its wrapper's read row register
+selects nothing, and leaving it out for one row takes that buffer off the
+child u. The child u could also stop at carry-save form in S2 and be added
+in S3 beside the estimate product, which moves work between stages and
+must be written here and reviewed before its RTL changes.
 
 Known weaknesses
 ----------------
@@ -651,9 +654,9 @@ Known weaknesses
 * The engine keeps λ̄ and the result in flops, so it is large. The R RAM
   takes eleven 32-word macros for 16 words, half of each macro unused.
 * The engine meets 360 MHz alone by 65.9 ps, and misses in the full build
-  by up to 120.6 to 244.6 ps from one run to the next, on the child u of
-  S2, the S4 context into ``jsd_llr`` and the enumerator's level state from
-  the S4 compare (see Synthesis).
+  by between 120.6 and 244.6 ps at worst, depending on the run, on the
+  child u of S2, the S4 context into ``jsd_llr`` and the enumerator's level
+  state from the S4 compare (see Synthesis).
 * Four contexts of one engine that end close together with long results
   queue at the result buffer, as described under Contexts. The 29-cycle
   worst case was worked out by hand, and no proof covers six-beat results.

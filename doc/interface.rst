@@ -151,17 +151,16 @@ AXI and AXI-Stream ports is low, ``o_apb_pready`` is low, ``o_irq`` is low
 and both trace valids are low. No transfer is accepted in reset. An APB
 access that has not completed when ``i_rst_n`` is first sampled low never
 completes, and a write that did not complete changes no register and no
-descriptor word. In the
-first cycle after ``i_rst_n`` is sampled high the APB port accepts an
-access and completes it with the reset values of the registers. The
-AXI and AXI-Stream ports complete no transfer at the first rising edge
-that samples ``i_rst_n`` high, and their valids and readies stay low in
-the cycle before that edge.
+descriptor word. In the first cycle after ``i_rst_n`` is sampled high the
+APB port accepts an access and completes it with the reset values of the
+registers. The AXI and AXI-Stream ports complete no transfer at the first
+rising edge that samples ``i_rst_n`` high, and their valids and readies
+stay low in the cycle before that edge.
 
 Reset clears all control state: the ring indices, every job and its
 status words, the interrupt status and enable, the performance counters,
-and every queue inside the block. Descriptor ring contents are not reset;
-a descriptor must be written before it is rung.
+and every queue inside the block. Descriptor ring contents are not reset,
+so a descriptor must be written before it is rung.
 
 The block has one clock domain, so a reset always resets the whole block.
 In the mm build the block does not track bursts that were outstanding when
@@ -480,9 +479,10 @@ Sorted QR
 
 The QR is defined by the following integer procedure. Every value of the
 working array, including those inside a rotation, fits in 28-bit signed
-integers. The norms N_j are unsigned and fit in 31 bits. The working array A has ``nr`` rows
-and ``nt`` + ``nr`` complex columns: the left part holds H' with 8 fraction
-bits and the right part an identity with 24 fraction bits.
+integers. The norms N_j are unsigned and fit in 31 bits. The working array
+A has ``nr`` rows and ``nt`` + ``nr`` complex columns. The left part holds
+H' with 8 fraction bits and the right part an identity with 24 fraction
+bits.
 
 1. A[i][j] = 2^(E+8) H[i][j] for j < ``nt``, and A[i][``nt`` + i'] = 2^24 if
    i = i', else 0.
@@ -744,7 +744,7 @@ RAM port load
 -------------
 
 The operating point is 4x4 16-QAM, LLR output, budget 32, reuse 4, about
-0.4 vectors per cycle over the whole block. Every RAM stays under one
+0.4 vectors per cycle over the whole block. Every RAM stays at or below one
 access per cycle on each of its ports there.
 
 =====================  ======  ================================  ===========

@@ -35,25 +35,24 @@ Job flow
   short by a kill is either completed with zero beats or left partial, and
   staging drops it either way. An allocation request of a job that is
   killed before its grant is withdrawn, the one exception to the rule that
-  a valid stays up until its transfer. The slot of a
-  group is granted before any of its H is read.
+  a valid stays up until its transfer. The slot of a group is granted
+  before any of its H is read.
 * The mover sends one ``jsd_yrec_t`` per subcarrier in order, after its
   group's H beats, with the group's slot. After the job's last y record
   (or at once for a bad job) it sends one record with ``eoj``.
 * ``jsd_hbuf`` stages H, hands whole matrices to ``jsd_qrd`` as
   ``jsd_qin_t`` beats (``first`` and ``last`` flagged, eoj markers passed
   as single beats with ``first`` and ``last`` set, nt = nr = 0, zero data
-  and a meaningless slot), and stores each ``jsd_qout_t`` in its slot, which then
-  becomes ready. QR results come back in the order the matrices went in.
-  ``jsd_hbuf`` reports a singular matrix to ``jsd_csr``.
+  and a meaningless slot), and stores each ``jsd_qout_t`` in its slot,
+  which then becomes ready. QR results come back in the order the matrices
+  went in. ``jsd_hbuf`` reports a singular matrix to ``jsd_csr``.
 * ``jsd_qhy`` requests Q^H of a slot once per group, when the group's first
   y record reaches the head of its buffer. Several requests can be in
-  flight, and responses come back in request order. ``jsd_hbuf`` answers when the
-  slot is ready, or at once with meaningless data when the slot's job is
-  killed, which ``jsd_qhy`` then drops. If the mover stops in the middle of
-  a killed job's matrix, staging discards the partial matrix. ``jsd_qhy`` then forms ybar and C for every vector of the
-  group and sends ``jsd_vrec_t`` records in order. Killed and eoj records
-  pass through without Q^H.
+  flight, and responses come back in request order. ``jsd_hbuf`` answers
+  when the slot is ready, or at once with meaningless data when the slot's
+  job is killed, which ``jsd_qhy`` then drops. ``jsd_qhy`` then forms ybar
+  and C for every vector of the group and sends ``jsd_vrec_t`` records in
+  order. Killed and eoj records pass through without Q^H.
 * ``jsd_disp`` reads R once per live vector (``jsd_rreq_t`` with ``read``
   set), which also drops the slot's reference. A killed vector drops the
   reference without a read. The slot is freed when its count reaches 0 and
@@ -67,9 +66,10 @@ Job flow
 * When an eoj marker reaches ``jsd_disp``, it sends ``o_jobend_job`` to
   ``jsd_hbuf``, which frees every slot the job still holds once the job's
   H-path marker has left ``jsd_qrd`` and every R request accepted before
-  the job end has been served, and then answers with ``o_jobend_done``. Only then does the marker get its reorder-buffer entry.
-  A slot is therefore never freed while a matrix of its job is in staging
-  or in the QR.
+  the job end has been served, and then answers on ``o_jobend_done_valid``
+  and ``o_jobend_done_job``. Only then does the marker get its
+  reorder-buffer entry. A slot is therefore never freed while a matrix of
+  its job is in staging or in the QR.
 * Engines send results over the result bus. ``jsd_rob`` releases entries
   in order, one per cycle at most. A live vector's record goes to the mover
   as ``jsd_chunk_t`` chunks of up to 16 bytes. A killed entry is released
@@ -290,11 +290,11 @@ in launch order, each with its own pointer.
 * ``jsd_sif_out`` queues up to 16 chunks and packs them into 8-byte beats
   through a 24-byte buffer and a register slice. The queue takes a chunk
   per cycle, as the admission's release model expects, although a 16-byte
-  chunk needs two beats at the port. It counts records, so the beat that ends the job's
-  last record carries ``tlast``. The end chunk of a job puts a retirement
-  item into the slice behind the job's last beat, and the job retires in
-  the cycle after that item leaves, so once its last beat has been
-  accepted. The next job's chunks do not wait for it.
+  chunk needs two beats at the port. It counts records, so the beat that
+  ends the job's last record carries ``tlast``. The end chunk of a job
+  puts a retirement item into the slice behind the job's last beat, and the
+  job retires in the cycle after that item leaves, so once its last beat
+  has been accepted. The next job's chunks do not wait for it.
 
 Both streams move one beat per cycle when nothing stalls. The ingress
 needs a granted slot for H beats and a free output register for the beat
@@ -361,24 +361,26 @@ worst case of one engine whose result bus takes every beat:
   the capture of the previous result, and a vector killed at its root turn
   has a one-beat result. We worked through such orders of ends by hand and
   found none that waits longer than 29 cycles. No proof covers six-beat
-  results (see the formal notes, section Engine progress).
+  results (Jungfrau-SD formal proofs, section Engine progress).
 
-This gives 4 + 8 + 29 = 41 cycles. The allowance was 32 cycles before,
-which the queue of three results exceeded by 9. ``unit_disp_drain`` loads
-four 8x8 4096-QAM soft vectors of budgets 11 down to 8 back to back into
-one engine at every alignment of the issue rotation, so that the four
-searches end in consecutive cycles, and fails any vector whose last result
-beat comes later than the allowance of ``jsd_disp`` permits. Its worst
-vector takes exactly 4 x budget + 41 cycles. On a copy of ``jsd_disp`` with
-the old allowance the test fails on 32 vectors. The head's own search end
+This gives 4 + 8 + 29 = 41 cycles. The queue of three results exceeds the
+earlier allowance of 32 cycles by 9. ``unit_disp_drain`` loads four 8x8
+4096-QAM soft vectors of budgets 11 down to 8 back to back into one engine
+at every alignment of the issue rotation, so that the four searches end in
+consecutive cycles, and fails any vector whose last result beat comes
+later than the allowance of ``jsd_disp`` permits. Its worst vector takes
+exactly 4 x budget + 41 cycles. On a copy of ``jsd_disp`` with the
+32-cycle allowance the test fails on 32 vectors. The head's own search end
 plus its largest record (7 chunks, 14 cycles) and one release cycle stays
 within the 64 cycles of the bound, which ``jsd_disp`` checks at
 elaboration. Engine utilization at the operating point is 94.6% with the
-new allowance (``make test TESTS=top_util_4x4_16``), against 94.5% before.
+41-cycle allowance (``make test TESTS=top_util_4x4_16``), against 94.5%
+with 32 cycles.
 
-The rule of the plan, which adds the transfer of every unreleased result to
-the latest search end, is stricter than needed. At the utilization point
-48 unreleased vectors would add 64 cycles to a search end of
+The rule of the design review (Design review, section Second review, row
+S6), which adds the transfer of every unreleased result to the latest
+search end, is stricter than needed. At the utilization point 48
+unreleased vectors would add 64 cycles to a search end of
 4 x budget + 32 and block grants in steady state.
 
 Q^H requests
@@ -490,8 +492,8 @@ The join buffer keeps eight vectors between issue and output. The head may
 leave in the cycle its clip arrives, so an entry is held 16 cycles, and a
 4x4 vector issued every second cycle leaves at full rate.
 
-Other timing changes
---------------------
+Timing details
+--------------
 
 * The reset input drives only a row of plain flops in ``jsd_top``: one
   copy for the top, one per unit and one per engine, kept apart in
@@ -504,8 +506,9 @@ Other timing changes
   allocating in flops beside the request, so the admission bound no longer
   reads through the wait queue. ``jsd_disp_adm`` works the next bound out
   for every value of the grant, of the allocation of a killed entry and of
-  the test for entries ahead, and picks one at the end. The set of eligible contexts is registered, worked out a
-  cycle ahead from the next requests and mask.
+  the test for entries ahead, and picks one at the end. The set of eligible
+  contexts is registered, worked out a cycle ahead from the next requests
+  and mask.
 * ``jsd_qhy_mac`` registers each lane's y twice, and each copy feeds two of
   the four real products, so the multiplier selects of one sample are not
   shared. Each product is split at the middle of y, so a stage holds an
@@ -517,10 +520,12 @@ Other timing changes
   The group count of a descriptor is divided one quotient bit per cycle.
   Its region sizes are then formed in two more launcher states: ``L_PART``
   registers 16x4 partial products and the extra group of a remainder, and
-  ``L_SIZE`` adds them. A launch takes one cycle more than before.
+  ``L_SIZE`` adds them. ``L_PART`` adds one cycle to every launch.
 * ``jsd_rob_scale`` forms four 24x4 products of each lane's difference and
   sigma2inv in S4, adds them in pairs in S5 and joins the pairs in S6. The
   rounding half is not added to the product. The last stage shifts by t-1
-  and adds the dropped bit, which gives the same bytes, and the scaling path
-  is one cycle longer. Each lane reads its own copy of sigma2inv, kept apart in synthesis, so
-  the multiplier selects do not fan out to all 16 lanes.
+  and adds the dropped bit, which gives the same bytes as rounding the
+  whole product. The split makes the scaling path one cycle longer than a
+  single product would. Each lane reads its own copy of sigma2inv, kept
+  apart in synthesis, so the multiplier selects do not fan out to all 16
+  lanes.
