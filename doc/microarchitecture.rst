@@ -459,9 +459,11 @@ rate, counted from the 40th dispatch (128 dispatches in 540 cycles for 2x2,
   state. The QR finished matrices ahead of dispatch before the window
   opened, and part of that lead is used up inside it. The figure shows
   that nothing behind the QR holds the rate back, but not that the QR
-  itself keeps its 8 cycles per matrix. No window that opens after the
-  slot pool has filled, and no count of QR handshakes over the same window,
-  has been added yet.
+  itself keeps its 8 cycles per matrix. ``top_rate_r1_4x4_steady`` opens
+  its window at dispatch 400, once that lead is spent, and measures 0.1250
+  vectors per cycle, one matrix per 8 cycles (Jungfrau-SD verification,
+  section Steady vector rate at reuse 1). No count of QR handshakes over a
+  window has been added.
 
 Clip pipeline
 -------------
