@@ -11,9 +11,7 @@ include dv/dv.mk
 MACRO_MODELS := rtl/macros/jsd_macros_sim.f
 COMMON_SOURCES := $(shell grep '^rtl/common/' rtl/jsd_mm.f)
 
-# The stream build ships once its interface unit exists.
-BUILDS := mm $(if $(wildcard rtl/core/jsd_sif.sv),stream)
-SKIPPED_BUILDS := $(filter-out $(BUILDS),mm stream)
+BUILDS := mm stream
 
 # Common modules are also checked alone, in a flop and a macro size.
 COMMON_CONFIGS := \
@@ -71,7 +69,6 @@ help:
 
 # LINT
 lint: lint-format lint-common $(addprefix lint-,$(BUILDS))
-	@$(foreach b,$(SKIPPED_BUILDS),echo "lint $(b): not run, its interface unit is not written yet";)
 	@echo "lint: passed"
 
 # Every RTL file keeps Verible's formatting with its default settings.
@@ -96,7 +93,6 @@ lint-mm lint-stream: lint-%:
 
 # ELABORATION
 elab: elab-common $(addprefix elab-,$(BUILDS))
-	@$(foreach b,$(SKIPPED_BUILDS),echo "elab $(b): not run, its interface unit is not written yet";)
 	@echo "elab: passed"
 
 elab-common:
