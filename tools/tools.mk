@@ -131,4 +131,5 @@ LAYOUT_EXE ?= $(shell command -v laypnr)
 LAYOUT_TOOL_ARGS = CTS_ARGS="-max_skew $(LAYOUT_CTS_SKEW)"
 
 TOOL_VERSIONS = $(VERILATOR) --version; $(SLANG) --version; $(GATESYN) --version; \
-	$(POPPY) --version; laypnr --version; eqcheck --version
+	$(POPPY) --version; laypnr --version; eqcheck --version; \
+	sby --version; yosys -V; verible-verilog-format --version
