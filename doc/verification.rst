@@ -140,10 +140,11 @@ vector from its last load beat. Its first turn after that beat is the root
 turn, every later turn with a visit is busy, and the first turn without a
 visit ends the search and is busy too. A kill seen at the root turn ends the
 search there. The monitor relies on the turns rotating from context 0 after
-reset and on the kill bits taking effect one cycle late, as the engine notes
-describe. In every slot it checks that ``o_perf_busy`` equals its own count,
-that a visit comes only from a searching context, and that no context
-requests a vector while it holds one.
+reset and on the kill bits taking effect one cycle late, as described in
+"Search engine (jsd_eng)", section Radius changes and kills. In every slot
+it checks that ``o_perf_busy`` equals its own count, that a visit comes only
+from a searching context, and that no context requests a vector while it
+holds one.
 
 The testbench follows ``PERF_CTRL`` writes (``EN`` and ``CLEAR``) to know the
 counting window. The specification does not fix the counters' pipeline, so
@@ -195,21 +196,14 @@ PREADY high, as saying that a write takes effect only when it completes.
 ``top_reset_ring_access`` and ``stream_reset_ring_access`` run 28 trials
 each, 12 of them with the access up in cycles 0 and 1 and 10 with the access
 waiting for PREADY at the edge before the fall (cover points
-``reset_access_held`` and ``reset_access_waiting``). Both fail and are listed
-as known issues. In both builds every write that waits for PREADY when the
-reset falls takes effect although PREADY never rises, whether the requester
-keeps the access up or drops it (7 trials of 28). Writes set up in cycle -1
-or 0 leave the word unchanged, and accesses that complete before the fall
-behave as usual. No assertion fired in the simulator of ``make test``. In
-Verilator (``make coverage TESTS=top_reset_ring_access``, 2 engines)
-``a_apb_setup_stable`` of ``jsd_csr`` fails at the first edge in reset of
-the third trial, a write waiting for PREADY that the requester keeps up, and
-the run stops there.
-A change of ``jsd_csr`` that writes a ring word only while its access phase
-is on the bus made ``top_reset_ring_access`` pass with the same test file in
-both simulators (Verilator with 2 engines), run with that change in place of
-the two ``jsd_csr`` files of this tree. Both tests stay listed as known until
-it is merged.
+``reset_access_held`` and ``reset_access_waiting``). Both pass in the
+simulator of ``make test`` (``make test TESTS=top_reset_ring_access``,
+``make test VARIANT=stream TESTS=stream_reset_ring_access``). Before the
+fix described under "Reset window of jsd_csr", every write that waited for
+PREADY when the reset fell took effect although PREADY never rose (7 trials
+of 28), and ``a_apb_setup_stable`` failed in Verilator.
+``stream_reset_ring_access`` still fails in ``make coverage`` on
+``a_input_held`` of ``jsd_sif_in``, which is listed as a known issue.
 
 Start state
 ~~~~~~~~~~~
@@ -396,8 +390,8 @@ finished at the start, so the 4x4 figure (0.129 vectors per cycle) lies
 above the QR's own rate. The steady tests run 1200 and 1600 vectors with
 the memory always ready and read latencies up to 40 cycles, and count the
 dispatches of the trace port from dispatch 400 and 600 on. The pass mark is
-95% of the QR rate of the requirements and the unit notes (one 4x4 matrix
-per 8 cycles, one 2x2 per nt + nr = 4 cycles).
+95% of the QR rate (one 4x4 matrix per 8 cycles, one 2x2 per nt + nr = 4
+cycles), as given in "Jungfrau-SD microarchitecture", section Q^H requests.
 
 ==============  ===========  ==========  ===========  ==================  ==========================================
 shape           window       QR rate     pass mark    measured (halves)   make target
@@ -427,13 +421,13 @@ worst interleaved one for one with the other ID's), and one more burst of
 16 beats allows for a freed credit taken by y first. The limit is the delay
 of the same job rung into an idle block plus 248 cycles.
 
-With 12 engines the idle-block delay was 28 cycles. Rung right behind the
-y-heavy job, the next job's first H read came 209 cycles after its doorbell,
-181 beyond the idle block, and all 16 read bursts were in flight in 192 of
+With 12 engines the idle-block delay was 29 cycles. Rung right behind the
+y-heavy job, the next job's first H read came 208 cycles after its doorbell,
+179 beyond the idle block, and all 16 read bursts were in flight in 190 of
 those cycles. With 16, 48, 96, 150 and 200 more cycles between the two
-doorbells the delay was 190, 158, 111, 72 and 28 cycles, and 28 again after
+doorbells the delay was 190, 159, 112, 74 and 29 cycles, and 29 again after
 300 (``make test TESTS=top_h_wait_behind_y``). The worst is within the limit
-of 276 cycles, so the test passes.
+of 277 cycles, so the test passes.
 
 LLR accuracy
 ~~~~~~~~~~~~
@@ -712,11 +706,11 @@ for 12 engines). It hit all 114 bins, ``cp_waits.several`` 5 times and
 1210 branches (99.0%). ``top_random_mix`` passed in it, with 59 cycles at
 budget 1. The run took 77 minutes at a load average of 60 to 90.
 
-On the merged tree of this round, with the random-start entries and the
-reset copies of ``jsd_top``, ``make coverage`` in ``.ci/run`` passed 192
-tests with the same four known failures, hit all 114 bins and measured 2325
-of 2338 lines (99.4%) and 1217 of 1228 branches (99.1%). Its 61 builds took
-2,392 s together, the top-level build 210 s.
+On a later tree, with the random-start entries and the reset copies of
+``jsd_top``, ``make coverage`` in ``.ci/run`` passed 192 tests with the
+same four known failures, hit all 114 bins and measured 2325 of 2338 lines
+(99.4%) and 1217 of 1228 branches (99.1%). Its 61 builds took 2,392 s
+together, the top-level build 210 s.
 
 ``make coverage JOBS=8`` took 35 minutes on an 8-core machine that other
 work kept at a load average of 60 to 78, with an empty compiler cache. The
@@ -730,15 +724,15 @@ machine or on 2 cores.
 Both builds
 ^^^^^^^^^^^
 
-``make coverage`` on the final tree of this round, run as ``.ci/run`` runs
-it on 8 cores, ran 260 tests: 255 passed, and the five that failed, all
+``make coverage`` on the final tree, run as ``.ci/run`` runs it on 8
+cores, ran 260 tests: 255 passed, and the five that failed, all
 known, were the four rate tests of the mm list and
 ``stream_reset_ring_access`` (see the known issues). It measured 2648 of
 2661 lines (99.5%) and 1367 of 1380 branches (99.1%), with ``jsd_sif`` at
 129 of 129 lines and 120 of 122 branches, and hit all 114 covergroup bins.
 The table below is from the first run with the stream list (``make coverage
 JOBS=3 COV_TOP_BUILD_JOBS=1 COV_BUILD_JOBS=1``), before the engine split
-and this round's later checks, in which ``stream_abort_full`` and
+and the later checks, in which ``stream_abort_full`` and
 ``stream_reset_full`` also failed on their ``inflight`` cover figure, since
 capped. ``stream_util_4x4_16`` passes here, as 2 engines are busy in every
 cycle at that input rate, but stays a known issue of its list. The stream
@@ -895,11 +889,11 @@ that each of the two checks fails on the fault that it guards.
 Mutants
 -------
 
-The mutant table (``dv/mutants/mutants.rst``) lists deliberate test bugs,
-one changed line each, with the test that must catch it. ``make mutants``
-applies each to a copy of the tree and runs its test there (see the notes
-of the table). A survivor is proved equivalent by ``make mutants_equiv``
-(see the mutant equivalence notes), or waived with its reason.
+The mutant table ("Mutants", in ``dv/mutants``) lists deliberate test
+bugs, one changed line each, with the test that must catch it. ``make
+mutants`` applies each to a copy of the tree and runs its test there (see
+the notes of the table). A survivor is proved equivalent by ``make
+mutants_equiv`` (see "Mutant equivalence"), or waived with its reason.
 
 On the final tree, with the split and retimed engine, ``make mutants
 JOBS=3`` ran all 31 rows in 3 minutes and passed: 24 were killed, and the 7
@@ -934,7 +928,7 @@ unless noted:
   VARIANT=mm JOBS=2`` passed 192 tests. ``top_rate_r1_2x2`` and
   ``top_rate_r1_2x2_steady`` failed, both listed as known. Every test that
   passed before, with the memory traffic of seed 1, passes with its own
-  seed. ``top_util_4x4_16`` now reads 94.5% (96.8% with seed 1).
+  seed. ``top_util_4x4_16`` read 94.5% then (96.8% with seed 1).
 * ``top_random_mix`` on the present RTL, with the memory's seed line set to
   1 to 12 and 2 engines, and to 1 to 6 and 12 engines, passed every time,
   with 55 to 61 cycles at budget 1 against the bound of 68.
@@ -948,9 +942,10 @@ unless noted:
   ``jsd_csr`` and once through end markers that were counted but never
   released in the admission check of ``jsd_disp``. Both were fixed and the
   three tests now pass.
-* ``top_util_4x4_16`` measured an engine utilization of 94.5% against the
-  90% target (``make test TESTS=top_util_4x4_16``), 96.8% before the seed of
-  the memory model was fixed.
+* ``top_util_4x4_16`` measures an engine utilization of 94.6% against the
+  90% target on the final RTL (``make test TESTS=top_util_4x4_16``). It
+  read 94.5% on an earlier RTL and 96.8% before the seed of the memory model
+  was fixed.
 * Every unbounded-budget vector of the scenarios agrees with the exhaustive
   search.
 * Planted changes to a generated test file (one output byte, one status
@@ -984,11 +979,12 @@ unless noted:
   3x3 64-QAM, no misses, in about 4 minutes on a machine shared with other
   runs. ``make top_llr_accuracy_large`` gave 1280 of 1280 and 1440 of 1440
   (160 vectors) in about 5 minutes.
-* ``top_result_bus_8x8`` met the bound for every vector. The worst latency
-  was 78 of 96 cycles at budget 8 and 568 of 576 at budget 128, with 48
-  vectors in flight. Run by hand with the long budget set to 16, 24, 48, 64,
-  96 and 256 in place of 128, the same scenario also ended 8 cycles inside
-  the bound at every budget.
+* ``top_result_bus_8x8`` met the bound for every vector. On the final RTL
+  the worst latency is 76 of 96 cycles at budget 8 and 559 of 576 at budget
+  128, with 48 vectors in flight (``make test TESTS=top_result_bus_8x8``).
+  Run by hand with the long budget set to 16, 24, 48, 64, 96 and 256 in
+  place of 128, the same scenario also ended 8 cycles inside the bound at
+  every budget.
 * ``top_rob_full_unbounded`` reached 63 vectors in flight behind the
   unbounded search, so every reorder-buffer entry was taken, and it kills
   mutant M02. ``top_hard_odd_nt`` passes and mutant M10 survives it.
@@ -1248,20 +1244,17 @@ the default simulator:
   figure, 90% would need about 0.32 vectors per cycle, or 1.27 input beats
   per cycle. A first run measured 47.0% with the input stalled 34% of the
   cycles, which the data mover's y queue removed.
-* ``stream_malformed_all_s70`` misses the latency bound by up to 23
-  cycles. The malformed budget-1 job takes its faulty beat at cycle 457,
-  and its four vectors are traced as dispatched at cycles 582 to 588, after
-  the kill, as killed entries of ``jsd_disp``. The admission does not hold
-  them back, and they leave in order behind the vectors of a budget-32
-  job. Seed 71 of the same
-  scenario, run by hand, misses by up to 53 cycles in the same way. The
-  specification applies the bound to every dispatched vector and traces the
-  vectors of killed jobs, so either the killed entries need the admission
-  check or the specification should exempt them. Separately, the admission of ``jsd_disp``, as the unit contracts
-  give it under Admission, costs 4/3 cycle per 16-byte chunk, the mm output
-  rate, while the stream output carries 8 bytes per beat. The bound as
-  written can then be missed with a port that keeps to three cycles in
-  four, although ``stream_output_overload`` did not show it.
+* ``stream_malformed_all_s70`` releases the vectors of its malformed
+  budget-1 job up to 93 cycles after their dispatch, against 68 for a live
+  vector (``make test VARIANT=stream TESTS=stream_malformed_all_s70``).
+  They are traced as dispatched after the kill, as killed entries of
+  ``jsd_disp``, which the admission does not hold back, and they leave in
+  order behind the vectors of a budget-32 job. The specification sets no
+  bound for the vectors of a killed job, and the test passes. The
+  admission charges the stream build two output beats per 16-byte chunk
+  (Jungfrau-SD microarchitecture, section Stream data mover), so the bound
+  of live vectors covers the 8-byte port, and ``stream_output_overload``
+  checks it under a sustained load.
 * ``stream_reset_busy`` first reset after 40 dispatches. A later change of
   the data mover delays the first output beat past that point, so the
   cover of an open packet was no longer reached, and the reset now comes
