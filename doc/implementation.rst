@@ -4,7 +4,8 @@ Jungfrau-SD implementation
 The block is synthesized whole at the ASAP7 slow corner and timed at
 360 MHz (2,778 ps) from ``syn/jsd_top.sdc``. The same SDC constrains every
 unit when it is synthesized or laid out alone, with its port delays on the
-unit's own ports. The tools behind each step are named in ``tools/README.rst``.
+unit's own ports. The tools behind each step are named in the tools notes
+("Tools", section Steps, in ``tools/``).
 
 Synthesis
 ---------
@@ -45,20 +46,21 @@ Layout
 
 The build is past 40,000 cells, so layout runs unit by unit from one config
 (``syn/layout/config.mk``) and the top's SDC. ``make pnr`` synthesizes each
-unit alone, or those named by ``UNIT``, unless its netlist is newer than the
-RTL, the SDC and the synthesis script, and hands the netlist to the stock
-OpenROAD-flow-scripts as ``SYNTH_NETLIST_FILES``. ``FLOW_HOME`` must name the
-flow's folder. The config reads only the macros that the netlist instantiates,
-places them by a script of its own (below), and times the design at the WC
-and BC corners. A hook at the end of the flow
-(``syn/layout/report_corners.tcl``) writes the setup and hold slack of each
-corner and counts signal nets that have no wire. ``syn/layout/check_layout.py``
-then fails the unit on any router violation, unrouted net, negative slack, or
-a final clock tree that skews more than 50 ps (see the port delays below). It
-reads the skew from the clock skew section of the flow's final report, less
-the clock uncertainty that the report adds. A missing report, a missing
-section or a line it cannot parse fails the unit as well. ``make pnr-layout``
-runs the layouts and these checks without the sign-off steps that follow.
+unit alone (the QR by part, see "Sorted QR layout by part"), or those named
+by ``UNIT``, unless its netlist is newer than the RTL, the SDC and the
+synthesis script, and hands the netlist to the stock OpenROAD-flow-scripts
+as ``SYNTH_NETLIST_FILES``. ``FLOW_HOME`` must name the flow's folder. The
+config reads only the macros that the netlist instantiates, places them by a
+script of its own (below), and times the design at the WC and BC corners. A
+hook at the end of the flow (``syn/layout/report_corners.tcl``) writes the
+setup and hold slack of each corner and counts signal nets that have no wire.
+``syn/layout/check_layout.py`` then fails the unit on any router violation,
+unrouted net, negative slack, or a final clock tree that skews more than
+50 ps (see the port delays below). It reads the skew from the clock skew
+section of the flow's final report, less the clock uncertainty that the
+report adds. A missing report, a missing section or a line it cannot parse
+fails the unit as well. ``make pnr-layout`` runs the layouts and these
+checks without the sign-off steps that follow.
 
 Every ASAP7 macro has its signal pins on M4 along one long side, on every
 second track. The automatic placer set the register files of ``jsd_dma`` and
@@ -114,9 +116,8 @@ any unit or step fails:
 - ``make pnr-equiv`` proves each unit's synthesized netlist and its routed
   netlist (the flow's final netlist) equal to the unit's RTL, with the
   macros compared at their pins. ``NETLIST=synth`` or ``NETLIST=routed``
-  proves one of the two. Only a finished
-  proof counts. A difference, an undecided proof or the wall-clock budget of
-  3,600 s fails the unit.
+  proves one of the two. Only a finished proof counts. A difference, an
+  undecided proof or the wall-clock budget of 3,600 s fails the unit.
 - ``make pnr-netlist`` synthesizes the top of the build given by
   ``VARIANT`` with one engine and runs the ``back_to_back`` scenario on its
   netlist in the simulator, with the ASAP7 cell models and no timing,
@@ -124,16 +125,16 @@ any unit or step fails:
   ``top_one_engine`` does, and the stream build as ``stream_back_to_back``
   does, in its own testbench top. The step then starts the netlist from x,
   with every input but the clock, the reset, the APB select and enable and
-  the input valids left at x, holds reset for 8 cycles and checks that every control output is known and,
-  but for PSLVERR, low in the last reset cycle, and stays known for 32
-  cycles after it. The control outputs are ``o_apb_pready``,
-  ``o_apb_pslverr``, ``o_irq`` and both trace valids, with the five AXI
-  valids and readies that the block drives in the mm build, or
-  ``o_s_axis_tready`` and ``o_m_axis_tvalid`` in the stream build. We use
-  one engine because the 12-engine top is about 2.7 million cells, and the
-  engine netlist is proved equal to its RTL by ``pnr-equiv``. The netlist
-  keeps ``jsd_eng`` as a module with its own ports, so that the mm
-  testbench's engine monitors bind to it.
+  the input valids left at x, holds reset for 8 cycles and checks that
+  every control output is known and, but for PSLVERR, low in the last
+  reset cycle, and stays known for 32 cycles after it. The control outputs
+  are ``o_apb_pready``, ``o_apb_pslverr``, ``o_irq`` and both trace
+  valids, with the five AXI valids and readies that the block drives in
+  the mm build, or ``o_s_axis_tready`` and ``o_m_axis_tvalid`` in the
+  stream build. We use one engine because the 12-engine top is about 2.7
+  million cells, and the engine netlist is proved equal to its RTL by
+  ``pnr-equiv``. The netlist keeps ``jsd_eng`` as a module with its own
+  ports, so that the mm testbench's engine monitors bind to it.
 
 Note that each macro has a single Liberty view, which the config reads for
 both corners, so the macros are timed the same at WC and BC.
@@ -239,9 +240,9 @@ slow corner, 2,778 ps):
 
 Every unit meets the clock alone. The engine's worst path runs from the read
 of its R macros into ``u_calc.o_s3_child_u[30]`` (+65.9 ps, 33 cells deep).
-The unit runs were made on the RTL of this round's merge, the engine's on its
-second set of changes and the QR's after its own changes landed. The stream
-interface's RTL is that of its deeper y queue.
+The unit runs were made on the merged RTL of the last timing changes, the
+engine's on its second set of changes and the QR's after its own changes
+landed. The stream interface's RTL is that of its deeper y queue.
 
 ``jsd_hbuf`` now registers the QR result before it writes the slot macros,
 which adds one cycle to the write and 3,835 registers. Before, the result's
@@ -252,8 +253,8 @@ netlist drove that net from a stronger AND2 cell). Layout buffered that net,
 and each of the 326 endpoints that missed in synthesis kept +821.7 ps or more
 after the clock tree (section "Synthesis and layout timing").
 
-The whole mm build (``make synth``, with ``SYNTH_THREADS=4``, on the RTL of
-this round's merge, with both sets of engine changes and the QR's) has
+The whole mm build (``make synth``, with ``SYNTH_THREADS=4``, on the merged
+RTL with both sets of engine changes and the QR's) has
 2,777,638 cells, 523,693 registers and 446 macros, with a worst slack of
 -244.6 ps in ``g_engine[9]`` from ``s4_ctx_r[0]`` to ``u_llr.xml_r[12]``. The
 run did not relax its clock. It took 4 minutes and 8.7 GB (19 minutes for the
@@ -360,8 +361,8 @@ The stream build (``make synth VARIANT=stream``, with ``SYNTH_THREADS=4``)
 has 2,762,063 cells, 513,637 registers and 442 macros, with a worst slack of
 -314.8 ps in ``g_engine[8]`` from ``u_pen.s2_rank_i_r[2]`` to
 ``u_pen.s3_step_r[68]``. It took 11 minutes and 9.1 GB, and was made on the
-RTL before ``jsd_hbuf`` registered the QR result and before this round's
-engine changes. Per instance:
+RTL before ``jsd_hbuf`` registered the QR result and before the last two
+sets of engine changes. Per instance:
 
 .. list-table::
    :header-rows: 1
@@ -692,7 +693,7 @@ by 242.8 ps when routed, and the QR met by 78.5 ps in synthesis and missed by
 settings above. Each was synthesized with ``make synth-units`` and its netlist
 laid out by the stock flow with the committed config, as ``make pnr`` runs it,
 on 2 cores: ``jsd_csr`` to the end and the other three to global routing.
-``jsd_eng`` and ``jsd_hbuf`` were measured on their RTL before this round's
+``jsd_eng`` and ``jsd_hbuf`` were measured on their RTL before the last
 engine rework and the channel store's result register. The layout figures are
 the flow's own worst slack in each stage report (WC corner). Single endpoints
 were timed by hand with the flow's timer on each stage's database, with the
