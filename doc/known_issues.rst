@@ -2,8 +2,8 @@ Known issues
 ============
 
 Each line is a missed target, a feature not built yet, a failing test or a
-weakness found by reasoning or review, with its reason. Figures name the
-make target that measured it.
+weakness found by reasoning or review, with its reason. Each figure names
+the make target that measured it.
 
 Targets missed
 --------------
@@ -81,8 +81,8 @@ Proofs
 Mutants
 -------
 
-``make mutants`` (in CI) kills 24 of the 31 mutants of
-``dv/mutants/mutants.rst``, which are deliberate test bugs applied to
+``make mutants`` (in CI) kills 24 of the 31 mutants of the mutant table
+("Mutants", in ``dv/mutants``), which are deliberate test bugs applied to
 copies. M07, M08, M12, M18 and M29 are proved equivalent at their unit's
 ports by ``make mutants_equiv``, which passes as a whole, and two are
 waived, which is the limit.
@@ -101,8 +101,8 @@ waived, which is the limit.
 * M05 is killed by ``unit_rob_reset_garbage`` only through an assertion
   inside ``jsd_rob_prep``. At the ``jsd_rob`` ports the mutant cannot be
   seen under legal inputs.
-* M15, M20 and M27 left the table because their lines are gone after the
-  QR and engine rework, and M32 to M34 were drawn in their place.
+* M15, M20, M22 and M27 left the table because their lines are gone
+  (Mutants, section Retired rows), and M32 to M34 were drawn later.
 
 Weaknesses
 ----------
@@ -115,6 +115,10 @@ Weaknesses
   its value for the cycles before the failure. The cause has not been
   found, so it may be a fault of the block, of the stream source of the
   testbench or of the simulator.
+* ``top_rate_r1_4x4`` and ``top_rate_r1_4x4_steady`` fail in ``make
+  coverage`` (listed in ``dv/cov/known.txt``), because their rate checks
+  are sized for the 12 engines of the shipped build and the coverage build
+  has 2. Both pass in ``make test``.
 * The dispatcher's load and drain allowance is 41 cycles, the worst case
   worked out by hand for one engine whose result bus takes every beat
   (three six-beat results queued ahead at 8x8 4096-QAM soft output).
@@ -123,7 +127,8 @@ Weaknesses
   queue more results, so the allowance then relies on the bus not being
   oversubscribed, which no test or proof bounds.
 * Synthesis and layout time the same paths up to about 550 ps apart, in
-  both directions. Both read the same cells and agree without wires. Layout
+  both directions (Jungfrau-SD implementation, section Synthesis and layout
+  timing). Both read the same cells and agree without wires. Layout
   is the timing sign-off, and the synthesis targets still fail on a
   negative slack.
 * Verilator 5.052 shares the state of a multi-cycle property among the
@@ -133,25 +138,29 @@ Weaknesses
   19 entries of both lists) and the coverage runs start the block, not the
   unit testbenches, from such a state. A first reset of one cycle runs from
   a random and an all-ones start (``*_first_reset_short*``, both lists).
-  Most datapath registers are not reset. Only ``refs_r`` of ``jsd_hbuf``
-  was checked by reading, and the rest are covered only by those runs.
+  Every register without reset was checked by reading (Design review,
+  section Registers without reset), not by a proof. Three are guarded by
+  pipeline latency rather than by a reset bit: the exponent store of
+  ``jsd_qrd``, the entry parameters of ``jsd_rob`` and the stage copies of
+  the issue counter in ``jsd_eng``.
 * The testbench tops turn assertions off until the reset input has been
   low at two edges, and one edge later after a one-cycle first reset,
   because the reset copies of ``jsd_top`` take the reset at the first edge
   and the units may hold any state before it. Nothing is checked by
   assertion in those cycles.
-* The QR is 490,749 cells (``make synth-units UNIT=jsd_qrd``), 57.8% of its
+* The QR is 490,749 cells (``make synth-units UNIT=jsd_qrd``), 57.9% of its
   size before the QR rework against an aim of half.
 * The QR latency back to back is 320 cycles for 4x4 and 973 for 8x8
-  (``qrd_bringup_rate4x4``, ``qrd_bringup_rate8x8``). The y buffer covers
-  up to 992 cycles at 8x8 reuse 1, so the margin there is small.
+  (``make test TESTS=qrd_bringup_rate4x4,qrd_bringup_rate8x8``). The y
+  buffer covers up to 992 cycles at 8x8 reuse 1, so the margin there is
+  small.
 * With H idle, the y stream of ``jsd_dma`` can hold all 16 read credits, so
   the first H burst of the next job waits for them. At a fixed read latency
   of 200 cycles, the first H read of a job rung right behind a y-heavy job
-  came 209 cycles after its doorbell, against 28 into an idle block
+  came 208 cycles after its doorbell, against 29 into an idle block
   (``make test TESTS=top_h_wait_behind_y``). The specification does not
   bound this wait, and the test checks a limit derived from the read rates
-  (276 cycles).
+  (277 cycles).
 * The slot-ownership checker of ``jsd_hbuf`` reads four internal signals by
   name, and the ``jsd_csr`` unit testbench never rings 64 entries at once
   (the bounded proof covers that doorbell).
@@ -165,6 +174,7 @@ Weaknesses
   while the channel store holds ready low.
 * ``jsd_sif`` repeats the port list and some bookkeeping of ``jsd_dma``.
   They have not been factored into shared code.
-* ``stream_malformed_all_s70`` releases vectors of a killed job 92 cycles
-  after their dispatch at budget 1. The specification sets no bound for
+* ``stream_malformed_all_s70`` releases vectors of a killed job 93 cycles
+  after their dispatch at budget 1 (``make test VARIANT=stream
+  TESTS=stream_malformed_all_s70``). The specification sets no bound for
   them, and the test passes.
