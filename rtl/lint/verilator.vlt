@@ -1,5 +1,5 @@
 `verilator_config
-// Every waiver ends with a comment that gives its reason.
+// Every waiver has a comment on the line above it that gives its reason.
 
 // The package holds constants for both builds and the register header, so
 // every build leaves some of them unused.
