@@ -26,7 +26,7 @@ First review
      - H and y are separate streams with separate buffers and credits. y
        waits in the y buffer of ``jsd_qhy``. H runs ahead by as many groups
        as there are free slots.
-     - ``top_util_4x4_16`` measures 96.6% engine utilization at the
+     - ``top_util_4x4_16`` measures 94.6% engine utilization at the
        operating point. ``unit_qrd_rate4x4`` keeps several matrices in the
        QR at once at one per 8 cycles.
    * - R2. The same job with one burst per record: H and y of a group sit at
@@ -96,7 +96,8 @@ First review
        the model and the proofs.
      - The hand-worked level in ``model_selftest`` and in the engine tests,
        the simulation assertion ``a_removed_not_returned`` of ``jsd_pen``,
-       and the staircase proof of ``doc/formal.rst``.
+       and the staircase proof (Jungfrau-SD formal proofs, section
+       Properties).
    * - R9. The stream build carries at most one 64-bit beat per cycle, 0.25
        vectors per cycle at 4x4 reuse 4, so it can never queue 48 vectors at
        the operating point.
@@ -286,7 +287,9 @@ only, without the RTL.
        an idle stream. A cap of 14 bursts per stream would break the 16 H
        bursts that ``unit_dma_h_rate`` requires. The arbitration is now
        stated.
-     - None. No test measures the wait.
+     - ``top_h_wait_behind_y`` measures the wait against a limit derived
+       from the read rates: 208 cycles behind a y-heavy job against 29 into
+       an idle block, limit 277.
    * - D6. The read-rate table gives no pass mark, sink conditions or
        window, and its second empty-start cap (0.977) does not follow the
        first one's rule.
@@ -346,7 +349,9 @@ document only.
      - The document gives four matrices (60 of 64 columns), states the
        latency of an isolated 8x8, and takes the back-to-back latency from
        the measurement. The y-buffer argument is stated for steady state
-       with the output ready.
+       with the output ready. The buffers were later sized at 128 columns
+       and 16 headers, once the stages held one iteration ("Sorted QR
+       (jsd_qrd)", section Cycle budget).
      - ``qrd_bringup_rate8x8`` prints the largest back-to-back latency. No
        test reads the buffer occupancy, which is internal.
    * - Q5. Reset one cycle into a second part on step 0: if only counters
@@ -427,8 +432,9 @@ the document and a unit test now reaches the case.
      - The document gives each window, the QR rate and the pass mark, and
        no longer claims the QR rate from this run. It states the Q^H round
        trip that the claim rule allows.
-     - Not yet covered. A window after the slot pool has filled and a
-       count of QR handshakes over it have not been added.
+     - ``top_rate_r1_4x4_steady`` counts from dispatch 400 and measures
+       0.1250 vectors per cycle, one matrix per 8 cycles. No count of QR
+       handshakes over the window has been added.
 
 Engine stage split
 ------------------
@@ -552,9 +558,9 @@ was written in RTL.
        rank of the selection cycle whenever a level above has pairs left
        (``a_up_rank_late``). The document names the selection-cycle output
        and its use.
-     - ``sva_eng`` and every engine unit test run the assertion. It has
-       not been run against a planted fault yet, and the mutant table has
-       no row for the S3 copy of the diagonal.
+     - ``sva_eng`` and every engine unit test run the assertion. Mutant
+       M35 holds the S3 copy of the diagonal, ``unit_eng`` kills it, and
+       ``a_up_rank_late`` fires on it in both simulators (probe P6).
    * - E9. Soft output, Nt = 2, C = MAX: a leaf with T = 40 replaces x_ML
        of T = 100. If S5 took x_ML and λ_ML as S4 leaves them, the bits that
        differ would keep λ̄ = MAX or get 40, where the specification gives
@@ -588,11 +594,11 @@ The verdicts are:
   pipeline order that no bit records;
 * hazard: the value can reach control before it is written.
 
-One hazard was found (X1, ``jsd_csr``). It was shown by a run of
-``jsd_csr`` alone in the simulator, with the reset copy and the port gating
-of ``jsd_top`` modelled, outside the test list. No test in the lists
-covers it yet, because no scenario starts an APB access while the reset
-input is low or keeps one up past the end of a reset.
+One hazard was found (X1, ``jsd_csr``), and it is fixed. It was shown by a
+run of ``jsd_csr`` alone in the simulator, with the reset copy and the port
+gating of ``jsd_top`` modelled, and ``unit_csr`` now builds it. No
+top-level scenario starts an APB access while the reset input is low or
+keeps one up past the end of a reset.
 
 Common parts and top level
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -635,8 +641,8 @@ Control and status
      - Verdict
    * - ``jsd_csr``
      - ``addr_r``, ``write_r``, ``whole_r``, ``prod_new_r``
-     - none, loaded by a setup phase seen through the gated PSEL (X1)
-     - hazard
+     - ``setup_seen_r``, set by the setup phase that loads them (X1)
+     - guarded
    * - ``jsd_csr_ring``
      - ``desc_r``
      - ``state_r`` (loaded in ``L_FETCH``, read from ``L_DIVIDE``)
@@ -1020,20 +1026,29 @@ Notes
 
 * X1. An APB access phase is completed with the address, direction, strobe
   test and doorbell value held in the capture registers, which only a setup
-  phase seen through PSEL gated by the reset input loads. If the requester
-  begins its setup phase while ``i_rst_n`` is low, or keeps an access up
-  through a whole reset, the access completes at the second edge that
-  samples ``i_rst_n`` high with the capture of an earlier access or of the
-  start state. In the run, a read of ``ID`` set up in the last reset cycle
-  completed as a write of its PWDATA to ``IRQ_ENABLE`` after a write there
-  before the reset, and from a random start it was decoded at start-state
-  addresses (unmapped, ring window reads and writes). A write of ``CTRL``
-  kept up through the reset completed after it, where the interface
-  specification (Reset behaviour) says it never completes. The unit's own
-  ``a_setup_first`` fires in both runs. The specification does not say
-  whether a requester may begin an access while the reset input is low.
-  Open: either a reset bit set by the capture gates the access phase, or the
-  interface forbids the requester to start or keep an access in reset.
+  phase seen through PSEL gated by the reset input loads. With the access
+  phase taken on PSEL and PENABLE alone, an access whose setup phase fell
+  while ``i_rst_n`` was low, or that was kept up through a whole reset,
+  completed at the second edge that samples ``i_rst_n`` high with the
+  capture of an earlier access or of the start state. In the run, a read of
+  ``ID`` set up in the last reset cycle completed as a write of its PWDATA
+  to ``IRQ_ENABLE`` after a write there before the reset, and from a random
+  start it was decoded at start-state addresses (unmapped, ring window
+  reads and writes). A write of ``CTRL`` kept up through the reset
+  completed after it, where the interface specification (Reset behaviour)
+  says it never completes. The unit's assertion that an access phase
+  follows a setup phase fired in both runs.
+  ``jsd_csr`` now takes an access phase only after its own setup phase was
+  seen. The reset register ``setup_seen_r`` is set by a setup phase and
+  cleared by the reset or the completion, so an access kept up through a
+  reset or set up in it never completes. The specification (Reset
+  behaviour) states that an access whose setup phase falls in reset never
+  completes either. ``unit_csr`` keeps a write up through a reset, which
+  the unit sees as an access phase without a setup phase, as it sees one
+  set up in reset, and checks that it never completes. It also checks that
+  a setup phase at the last edge of the unit's reset, where ``jsd_top``
+  already lets PSEL through, completes. The test failed on the earlier RTL
+  ("kept access never completes: got 0x1").
 * N1. Before the first edge the units see their reset copies in the start
   state and may run for one cycle, but every port handshake is gated by
   ``i_rst_n`` and all state they change is reset at the next edge (see the
