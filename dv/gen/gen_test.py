@@ -32,6 +32,7 @@ A scenario is a text file, one statement per line, '#' starts a comment.
     ``edge=zero_col|weak_col|corner`` (column 0 of group 0 zero, column 0 of
     group 0 at +-1, or symbols on the constellation corners).
     Addresses are chosen by the generator unless given (h, y, o).
+    ``count=N`` gives N jobs of the same fields, each with its own draws.
 ``random [count=N] [max_nt=K] [max_nsc=S]``
     N good jobs (default 8) of random shape, orders, mode, budget, clip,
     reuse, SNR and noise mode, with Nt up to K (default 4) and up to S
@@ -54,7 +55,14 @@ A scenario is a text file, one statement per line, '#' starts a comment.
 ``abort disp=N``
     Ring the jobs so far, wait until N vectors were dispatched since the last
     reset, then write ABORT. Jobs rung before it retire with their own outcome
-    or ABORTED, and at least one must be aborted.
+    or ABORTED, and at least one must be aborted. A job whose input is held
+    back by ``defer`` cannot finish, so it must retire with ABORTED, and it is
+    registered like a bad job, which must dispatch nothing and send no beat.
+``defer`` / ``send``
+    Stream build: the input of the jobs rung after ``defer`` is held back by
+    the generator, and ``send`` queues it in the source in ring order. Such a
+    job must be aborted before any ``wait`` or the end of the scenario that
+    comes ahead of its ``send``, and no reset may come between the two.
 ``reset disp=N``
     Ring the jobs so far, wait for N dispatches, then reset the block and the
     memory's AXI state. Those jobs are abandoned. The ring restarts at 0. In
@@ -343,6 +351,8 @@ class Job:
         self.kill = None          # "bus_err" when an error is injected
         self.beats = []           # stream input as the source sends it
         self.preloaded = False    # input queued ahead of a reset
+        self.deferred = False     # input held back until the next send
+        self.register_at = None   # index of its job line in the test file
         self.error_line = None
         self.may_abort = False
         self.result = None
@@ -380,6 +390,8 @@ class Generator:
         self.covers = []
         self.valid_gap = 20
         self.first_reset = None
+        self.defer = False
+        self.held = []            # jobs whose input waits for a send
 
     # OUTPUT
     def emit(self, text):
@@ -596,6 +608,9 @@ class Generator:
         self.ring_batch()
         if not self.rung:
             return
+        stuck = [job.seq for job in self.rung if job.deferred and not job.bad and job.kill != "abort"]
+        if stuck:
+            raise ScenarioError(f"jobs {stuck} wait for input that is held back")
         self.emit(f"poll {REG_CONS_IDX:03x} {self.prod:x} 7f {self.cycles:x}")
         last = None
         for job in self.rung:
@@ -679,8 +694,9 @@ class Generator:
         for number, words in body:
             try:
                 if words[0] == "job":
-                    job = self.good_job(words[1:], len(self.jobs))
-                    self.jobs.append(job)
+                    fields, count = job_count(words[1:])
+                    for _ in range(count):
+                        self.jobs.append(self.good_job(fields, len(self.jobs)))
                 elif words[0] == "bad":
                     if len(words) < 2:
                         raise ScenarioError("bad needs a rule")
@@ -746,7 +762,11 @@ class Generator:
         next_job = 0
         for position, (number, words) in enumerate(body):
             command = words[0]
-            if command in ("job", "bad"):
+            if command == "job":
+                for _ in range(job_count(words[1:])[1]):
+                    self.batch.append(self.jobs[next_job])
+                    next_job += 1
+            elif command == "bad":
                 self.batch.append(self.jobs[next_job])
                 next_job += 1
             elif command == "random":
@@ -763,6 +783,15 @@ class Generator:
                 self.apb_write(REG_IRQ_ENABLE, self.irq_enable)
             elif command == "ring":
                 self.ring_batch()
+            elif command in ("defer", "send"):
+                if self.build != "stream":
+                    raise ScenarioError(f"line {number}: {command} applies to the stream build only")
+                if command == "send":
+                    for job in self.held:
+                        self.emit_input(job)
+                        job.deferred = False
+                    self.held = []
+                self.defer = command == "defer"
             elif command == "cover":
                 known_points = STREAM_COVER_POINTS if self.build == "stream" else COVER_POINTS
                 for token in words[1:]:
@@ -789,11 +818,18 @@ class Generator:
                 keys = dict(token.split("=", 1) for token in words[1:])
                 count = int(keys.get("disp", "1"))
                 self.ring_batch()
+                if command == "reset" and self.held:
+                    raise ScenarioError(f"line {number}: reset while input is held back")
                 self.emit(f"waitdisp {count:x} {self.cycles:x}")
                 if command == "abort":
                     self.apb_write(REG_ABORT, 1)
                     for job in self.rung:
-                        job.may_abort = True
+                        if job.deferred and not job.bad:
+                            job.kill = "abort"
+                            self.expect(job, "abort")
+                            self.register_without_data(job)
+                        else:
+                            job.may_abort = True
                     self.need_aborted += 1
                 else:
                     if self.build == "stream":
@@ -801,6 +837,8 @@ class Generator:
                     self.emit("reset 8")
                     self.after_reset()
             elif command == "reset_access":
+                if self.held:
+                    raise ScenarioError(f"line {number}: reset while input is held back")
                 try:
                     line = self.reset_access(dict(token.split("=", 1) for token in words[1:]))
                 except (KeyError, ValueError) as error:
@@ -812,6 +850,8 @@ class Generator:
             else:
                 raise ScenarioError(f"line {number}: unknown statement {command}")
         self.wait_all()
+        if self.held:
+            raise ScenarioError("input held back by defer is never sent")
         self.out.extend(self.covers)
         self.emit("end")
         self.out[timeout_at] = f"timeout {2 * self.cycles + 50000:x}"
@@ -855,12 +895,28 @@ class Generator:
     # STREAM BUILD
     def emit_stream_job(self, job):
         desc = job.desc
+        job.register_at = len(self.out)
         self.emit(f"job {job.seq:x} {job.entry:x} {desc.budget or 0xFFFF:x} {desc.nsc:x} "
                   "0 0 0 0 0 0 0")
         for tdata, tkeep, tlast in stream_output_beats(job.result.out_bytes):
             self.emit(f"ob {job.seq:x} {tdata:x} {tkeep:x} {tlast}")
-        if not job.preloaded:
+        if job.preloaded:
+            return
+        if self.defer:
+            job.deferred = True
+            self.held.append(job)
+        else:
             self.emit_input(job)
+
+    def register_without_data(self, job):
+        """Register a job that can move no data as the testbench registers a bad one.
+
+        The trace and the sink then fail on any vector or beat of it, and do not
+        take it for a later job that reuses its ring entry.
+        """
+        fields = self.out[job.register_at].split()
+        fields[-1] = "1"
+        self.out[job.register_at] = " ".join(fields)
 
     def emit_input(self, job):
         for tdata, tuser, tlast in job.beats:
@@ -870,7 +926,9 @@ class Generator:
         """Jobs created by the statements after position, up to the next event."""
         count = 0
         for _, words in body[position + 1:]:
-            if words[0] in ("job", "bad"):
+            if words[0] == "job":
+                count += job_count(words[1:])[1]
+            elif words[0] == "bad":
                 count += 1
             elif words[0] == "random":
                 count += int(dict(token.split("=", 1) for token in words[1:]).get("count", "8"))
@@ -966,6 +1024,15 @@ class Generator:
         for addr in words:
             value = int.from_bytes(self.mem.read(addr, 4), "little")
             self.emit(f"m {addr:x} {value:x}")
+
+
+def job_count(fields):
+    """The fields of a job statement without count=, and the count."""
+    rest = [token for token in fields if not token.startswith("count=")]
+    counts = [int(token.split("=", 1)[1]) for token in fields if token.startswith("count=")]
+    if len(counts) > 1 or (counts and counts[0] < 1):
+        raise ScenarioError("a job takes one count of at least 1")
+    return rest, counts[0] if counts else 1
 
 
 def load_scenario(path, settings):
