@@ -52,9 +52,9 @@ A scenario is a text file, one statement per line, '#' starts a comment.
     extra (the last beat of a record sent twice). The job is killed with
     BUS_ERR, and the model's discard rule must end its input exactly at its
     last beat.
-``abort disp=N``
+``abort disp=N [delay=C]``
     Ring the jobs so far, wait until N vectors were dispatched since the last
-    reset, then write ABORT. Jobs rung before it retire with their own outcome
+    reset and then C more cycles (default 0), then write ABORT. Jobs rung before it retire with their own outcome
     or ABORTED, and at least one must be aborted. A job whose input is held
     back by ``defer`` cannot finish, so it must retire with ABORTED, and it is
     registered like a bad job, which must dispatch nothing and send no beat.
@@ -608,7 +608,8 @@ class Generator:
         self.ring_batch()
         if not self.rung:
             return
-        stuck = [job.seq for job in self.rung if job.deferred and not job.bad and job.kill != "abort"]
+        stuck = [job.seq for job in self.rung
+                 if job.deferred and not job.bad and job.kill != "abort"]
         if stuck:
             raise ScenarioError(f"jobs {stuck} wait for input that is held back")
         self.emit(f"poll {REG_CONS_IDX:03x} {self.prod:x} 7f {self.cycles:x}")
@@ -785,7 +786,8 @@ class Generator:
                 self.ring_batch()
             elif command in ("defer", "send"):
                 if self.build != "stream":
-                    raise ScenarioError(f"line {number}: {command} applies to the stream build only")
+                    raise ScenarioError(f"line {number}: {command} applies to the stream build "
+                                        "only")
                 if command == "send":
                     for job in self.held:
                         self.emit_input(job)
@@ -822,6 +824,9 @@ class Generator:
                     raise ScenarioError(f"line {number}: reset while input is held back")
                 self.emit(f"waitdisp {count:x} {self.cycles:x}")
                 if command == "abort":
+                    delay = int(keys.get("delay", "0"))
+                    if delay:
+                        self.emit(f"idle {delay:x}")
                     self.apb_write(REG_ABORT, 1)
                     for job in self.rung:
                         if job.deferred and not job.bad:
