@@ -1195,6 +1195,29 @@ test                           checks
                                reuse 255, whose input brings more output
                                than the port drains at three beats in four,
                                so the latency bound rests on the admission
+``stream_abort_before_input``  136 small jobs, more than twice the ring,
+                               rung and aborted in three doorbells with their
+                               input held back, then good jobs rung behind
+                               them and all input sent in ring order, so the
+                               block owes the input of many killed jobs at
+                               once (see the coverage notes). Each aborted job
+                               must retire with ``ABORTED``, dispatch nothing
+                               and send no beat, and the good jobs are
+                               checked bit-exact
+``stream_kill_h_stalled``      kills while the input port is stalled inside
+                               an H record: an abort of a short job whose
+                               first H beats wait behind a long search, an
+                               abort in the last H record of a 2x8 reuse-1
+                               job whose input outruns the QR, ``tlast`` on
+                               the second beat of such a record, a wrong
+                               subcarrier inside a stalled record, and bad
+                               jobs right behind, with the jobs after each
+                               checked bit-exact
+``stream_abort_stalled_next``  an abort of a 2x2 reuse-1 job at full input
+                               rate, then a job rung after it. Known failure:
+                               ``a_grant_in_order`` of ``jsd_disp`` fires at
+                               the first dispatch of the second job, while
+                               every port check passes
 ``stream_util_4x4_16``         engine utilization at 4x4 16-QAM LLR, budget
                                32, 12 dB, reuse 4, source at full rate and
                                sink ready low 25%, counted by the
