@@ -96,6 +96,16 @@ A scenario is a text file, one statement per line, '#' starts a comment.
     offered and not taken), reset_in_busy and reset_out_busy (resets inside a
     job's input or an open packet) and held_in_reset (cycles an input beat
     was offered in reset).
+``stall period=P length=L count=N [hold=w|b|wb]``
+    Ring the jobs so far and hold the output path in the first L cycles of
+    each of N periods of P cycles, from the next aligned block of four. P and
+    L are multiples of four. In the mm build hold names what is held: w keeps
+    awready and wready low (the default), b keeps write responses back. In the
+    stream build tready of the output is held low. The latency bound is not
+    checked for a vector whose window up to its bound meets a held cycle.
+``check_pairs``
+    Also read PAIRS at every wait where VECTORS is read and compare it with the
+    node pairs the model visited for the jobs checked since reset.
 ``measure util from=N to=M [min=PCT]``
     Ring the jobs so far and count engine utilization with the performance
     counters between dispatch N and dispatch M. Below PCT (default 90) the
@@ -142,6 +152,9 @@ cover NAME LEAST                           a testbench figure must reach LEAST
 util PCT                                   engine utilization from the counters
                                            must be at least PCT
 irq LEVEL                                  o_irq must be LEVEL
+stall PERIOD LENGTH COUNT MASK             output held LENGTH cycles of every
+                                           PERIOD, COUNT times (mm MASK: bit 0
+                                           write readies, bit 1 responses)
 end                                        last line
 =========================================  =====================================
 
@@ -194,6 +207,8 @@ REG_LAST_STAT = 0x01C
 REG_IRQ_STATUS = 0x020
 REG_IRQ_ENABLE = 0x024
 REG_PERF_CTRL = 0x030
+REG_PAIRS_LO = 0x044
+REG_PAIRS_HI = 0x048
 REG_VECTORS = 0x04C
 REG_RING = 0x800
 
@@ -375,6 +390,8 @@ class Generator:
         self.irq_mask = 0x7
         self.irq_enable = 0x7
         self.vectors_done = 0
+        self.pairs_done = 0
+        self.check_pairs = False
         self.counters_exact = True
         self.exhaustive_vectors = 0
         self.covers = []
@@ -617,6 +634,7 @@ class Generator:
             self.emit(f"stat {job.seq:x} {status:x} {alt:x}")
             if not job.bad and job.kill is None and not job.may_abort:
                 self.vectors_done += job.desc.nsc
+                self.pairs_done += sum(vector.visits for vector in job.result.vectors)
             last = (status, alt)
         if last[1] == 0:
             self.apb_read(REG_LAST_STAT, last[0])
@@ -625,6 +643,9 @@ class Generator:
         self.emit(f"need {self.need_aborted:x}")
         if self.counters_exact:
             self.apb_read(REG_VECTORS, self.vectors_done)
+            if self.check_pairs:
+                self.apb_read(REG_PAIRS_LO, self.pairs_done & 0xFFFFFFFF)
+                self.apb_read(REG_PAIRS_HI, self.pairs_done >> 32)
         self.apb_read(REG_IRQ_STATUS, self.irq_value, self.irq_mask)
         if self.irq_value & self.irq_mask & self.irq_enable:
             self.emit("irq 1")
@@ -772,6 +793,13 @@ class Generator:
                     self.covers.append(f"cover {name} {int(least):x}")
             elif command == "raw":
                 self.emit(" ".join(words[1:]))
+            elif command == "check_pairs":
+                self.check_pairs = True
+            elif command == "stall":
+                try:
+                    self.emit(self.stall(dict(token.split("=", 1) for token in words[1:])))
+                except (KeyError, ValueError) as error:
+                    raise ScenarioError(f"line {number}: stall: {error}") from error
             elif command == "measure":
                 keys = dict(token.split("=", 1) for token in words[2:])
                 if words[1:2] != ["util"]:
@@ -817,6 +845,21 @@ class Generator:
         self.out[timeout_at] = f"timeout {2 * self.cycles + 50000:x}"
         return "\n".join(self.out) + "\n"
 
+    # OUTPUT STALLS
+    def stall(self, keys):
+        """Ring the jobs so far and return the stall line."""
+        period, length, count = int(keys["period"]), int(keys["length"]), int(keys["count"])
+        if period <= 0 or length <= 0 or length > period or period % 4 or length % 4 or count < 1:
+            raise ValueError("period and length are positive multiples of four, length at most "
+                             "the period, count at least 1")
+        hold = keys.get("hold", "w")
+        masks = {"w": 1, "b": 2, "wb": 3}
+        if hold not in masks or (self.build == "stream" and hold != "w"):
+            raise ValueError(f"hold {hold} is not w, b or wb, and the stream build holds tready only")
+        self.ring_batch()
+        self.cycles += count * length
+        return f"stall {period:x} {length:x} {count:x} {masks[hold]:x}"
+
     # RESETS
     def reset_access(self, keys):
         """Write the old value of the ring word and return the rstacc line."""
@@ -843,6 +886,7 @@ class Generator:
         self.prod = 0
         self.irq_value = 0
         self.vectors_done = 0
+        self.pairs_done = 0
         self.apb_read(REG_ID, ID_VALUE)
         self.apb_read(REG_CONS_IDX, 0)
         self.apb_read(REG_PROD_IDX, 0)
@@ -874,7 +918,8 @@ class Generator:
                 count += 1
             elif words[0] == "random":
                 count += int(dict(token.split("=", 1) for token in words[1:]).get("count", "8"))
-            elif words[0] in ("wait", "ring", "measure", "abort", "reset", "reset_access"):
+            elif words[0] in ("wait", "ring", "measure", "abort", "reset", "reset_access",
+                              "stall"):
                 break
         return count
 

@@ -68,6 +68,18 @@ module jsd_tb_axi_mem
   int unsigned lat_max       = 200;  // most read latencies fall below this
   int unsigned lat_long_pct  = 10;   // share of reads slower than lat_max
 
+  // STALL STRETCHES
+  // The first stall_length cycles of each of stall_count periods from
+  // stall_first hold the write side: bit 0 of stall_mask keeps awready and
+  // wready low, bit 1 keeps a due write response back.
+  longint unsigned stall_first;
+  int unsigned     stall_period;
+  int unsigned     stall_length;
+  int unsigned     stall_count;
+  logic [1:0]      stall_mask;
+  longint unsigned held_w_cycles;
+  longint unsigned held_b_cycles;
+
   rd_burst_t   rd_q[$];
   wr_burst_t   aw_q[$];
   wr_resp_t    b_q[$];
@@ -123,6 +135,21 @@ module jsd_tb_axi_mem
     spread = draw(RND_LAT);
     if (lat_min >= lat_max) return lat_max;
     return lat_min + (spread % (lat_max - lat_min + 1));
+  endfunction
+
+  function automatic bit held(longint unsigned now, int unsigned channel);
+    if (!stall_mask[channel] || stall_period == 0 || now < stall_first) return 1'b0;
+    if ((now - stall_first) / stall_period >= stall_count) return 1'b0;
+    return ((now - stall_first) % stall_period) < stall_length;
+  endfunction
+
+  function automatic void set_stall(longint unsigned first, int unsigned period,
+                                    int unsigned length, int unsigned count, logic [1:0] mask);
+    stall_first  = first;
+    stall_period = period;
+    stall_length = length;
+    stall_count  = count;
+    stall_mask   = mask;
   endfunction
 
   function automatic void reseed(int unsigned seed);
@@ -250,7 +277,7 @@ module jsd_tb_axi_mem
         out_wr++;
         if (out_wr > max_out_wr) max_out_wr = out_wr;
       end
-      o_awready <= !block_low(RND_AW, cycle + 1);
+      o_awready <= !block_low(RND_AW, cycle + 1) && !held(cycle + 1, 0);
 
       // W
       if (i_wvalid && o_wready) begin
@@ -281,15 +308,17 @@ module jsd_tb_axi_mem
           end
         end
       end
-      o_wready <= !block_low(RND_W, cycle + 1);
+      o_wready <= !block_low(RND_W, cycle + 1) && !held(cycle + 1, 0);
+      if (held(cycle + 1, 0)) held_w_cycles++;
 
       // B
+      if (held(cycle + 1, 1)) held_b_cycles++;
       if (o_bvalid && i_bready) begin
         void'(b_q.pop_front());
         out_wr--;
       end
       if (!o_bvalid || i_bready) begin
-        if (b_q.size() > 0 && b_q[0].due <= cycle && !draw_low(RND_B)) begin
+        if (b_q.size() > 0 && b_q[0].due <= cycle && !draw_low(RND_B) && !held(cycle + 1, 1)) begin
           o_bvalid <= 1'b1;
           o_bid    <= b_q[0].id;
           o_bresp  <= b_q[0].resp;

@@ -34,6 +34,15 @@ module jsd_tb_axis_sink
   // SETTINGS
   int unsigned ready_low_pct = 25;
 
+  // STALL STRETCHES
+  // tready is low in the first stall_length cycles of each of stall_count
+  // periods from stall_first.
+  longint unsigned stall_first;
+  int unsigned     stall_period;
+  int unsigned     stall_length;
+  int unsigned     stall_count;
+  longint unsigned held_cycles;
+
   beat_t           expected[int unsigned][$];  // by job sequence number
   packet_t         packets[int unsigned];
   int              current;     // registry index of the job whose packet was last seen
@@ -58,6 +67,20 @@ module jsd_tb_axis_sink
     errors++;
     if (planted) $display("sink: planted fault seen: %s", what);
     else $error("sink: %s", what);
+  endfunction
+
+  function automatic bit held(longint unsigned now);
+    if (stall_period == 0 || now < stall_first) return 1'b0;
+    if ((now - stall_first) / stall_period >= stall_count) return 1'b0;
+    return ((now - stall_first) % stall_period) < stall_length;
+  endfunction
+
+  function automatic void set_stall(longint unsigned first, int unsigned period,
+                                    int unsigned length, int unsigned count);
+    stall_first  = first;
+    stall_period = period;
+    stall_length = length;
+    stall_count  = count;
   endfunction
 
   function automatic void reseed(int unsigned seed);
@@ -206,7 +229,8 @@ module jsd_tb_axis_sink
       in_reset = 1'b0;
       if (i_tvalid && o_tready) take(i_tdata, i_tkeep, i_tuser, i_tlast);
       else if (i_tvalid) stalls++;
-      o_tready <= !ready_low(cycle + 1);
+      o_tready <= !ready_low(cycle + 1) && !held(cycle + 1);
+      if (held(cycle + 1)) held_cycles++;
     end
     cycle++;
   end

@@ -191,6 +191,20 @@ module jsd_tb_stream_top
       end
       "ready_low": u_sink.ready_low_pct = int'(a[0]);
       "valid_gap": u_source.gap_pct = int'(a[0]);
+      "stall": begin
+        longint unsigned first;
+        // Stretches start on an aligned block of four, so the cycles outside
+        // them keep the pattern of three ready cycles in four.
+        first = (cycle + 8 + 3) & ~longint'(3);
+        if (a[0] == 0 || a[1] > a[0] || a[0] % 4 != 0 || a[1] % 4 != 0)
+          fail($sformatf("line %0d: stall period %0d and length %0d must be multiples of four, the length at most the period",
+                         line_no, a[0], a[1]));
+        u_sink.set_stall(first, int'(a[0]), int'(a[1]), int'(a[2]));
+        for (longint unsigned i = 0; i < a[2]; i++)
+          if (a[1] != 0) u_trace.add_held(first + i * a[0], first + i * a[0] + a[1] - 1);
+        $display("tb: output held %0d cycles of every %0d, %0d times from cycle %0d", a[1], a[0],
+                 a[2], first);
+      end
 
       // STREAMS
       "ib": u_source.push(a[1][IN_DATA_W-1:0], a[2][IN_USER_W-1:0], a[3][0], int'(a[0]));
@@ -284,6 +298,8 @@ module jsd_tb_stream_top
              u_source.accepted, u_source.stalls, u_source.held_in_reset, u_source.reset_in_busy);
     $display("tb: output %0d beats taken, %0d stall cycles, %0d null closes, %0d resets inside a packet",
              u_sink.beats, u_sink.stalls, u_sink.null_closes, u_sink.reset_out_busy);
+    if (u_sink.stall_period != 0)
+      $display("tb: output tready held low %0d cycles", u_sink.held_cycles);
     if (total_errors() != 0) begin
       $display("TEST FAILED: %s, %0d errors", test_path, total_errors());
       $fatal(1, "tb: test failed");

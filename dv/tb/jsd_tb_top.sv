@@ -448,6 +448,20 @@ module jsd_tb_top
         u_mem.lat_long_pct = int'(a[1]);
         if (n >= 4) u_mem.lat_min = int'(a[2]);
       end
+      "stall": begin
+        longint unsigned first;
+        // Stretches start on an aligned block of four, so the cycles outside
+        // them keep the pattern of three ready cycles in four.
+        first = (cycle + 8 + 3) & ~longint'(3);
+        if (a[0] == 0 || a[1] > a[0] || a[0] % 4 != 0 || a[1] % 4 != 0)
+          fail($sformatf("line %0d: stall period %0d and length %0d must be multiples of four, the length at most the period",
+                         line_no, a[0], a[1]));
+        u_mem.set_stall(first, int'(a[0]), int'(a[1]), int'(a[2]), a[3][1:0]);
+        for (longint unsigned i = 0; i < a[2]; i++)
+          if (a[1] != 0) u_trace.add_held(first + i * a[0], first + i * a[0] + a[1] - 1);
+        $display("tb: output held %0d cycles of every %0d, %0d times from cycle %0d", a[1], a[0],
+                 a[2], first);
+      end
 
       // MEMORY IMAGE AND EXPECTATIONS
       "m": mem().load_word(a[0], a[1][31:0]);
@@ -581,6 +595,9 @@ module jsd_tb_top
              u_mem.rd_id_switches, u_mem.rd_long_latency, u_mem.rd_err_beats, u_mem.wr_err_bursts);
     $display("tb: axi at the end %0d reads and %0d writes outstanding, memory holds %0d read and %0d write bursts",
              u_axi_check.out_rd, u_axi_check.out_wr, u_mem.rd_q.size(), u_mem.aw_q.size() + u_mem.b_q.size());
+    if (u_mem.stall_period != 0)
+      $display("tb: write readies held low %0d cycles, write responses held back %0d cycles",
+               u_mem.held_w_cycles, u_mem.held_b_cycles);
     if (total_errors() != 0) begin
       $display("TEST FAILED: %s, %0d errors", test_path, total_errors());
       $fatal(1, "tb: test failed");

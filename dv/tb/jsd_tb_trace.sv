@@ -38,9 +38,39 @@ module jsd_tb_trace
   longint unsigned worst_latency[int unsigned];  // per bounded budget
   bit              planted;      // set by the checker's own test, which expects the faults
 
+  // OUTPUT HELD
+  // Stretches in which the testbench held the output path below three
+  // accepted cycles in four, as first and last cycle. The bound is not
+  // promised to a vector whose window up to its bound meets one of them.
+  longint unsigned held_first[$];
+  longint unsigned held_last[$];
+  int unsigned     exempt;           // late vectors whose window met a held stretch
+  longint unsigned exempt_worst;     // their largest latency
+  int unsigned     checked_after;    // vectors checked against the bound with stretches set
+  longint unsigned worst_clear[int unsigned];  // per budget, over the windows without one
+
   // Latency bound of a bounded budget
   function automatic longint unsigned bound_of(int unsigned budget);
     return 4 * budget + 64;
+  endfunction
+
+  function automatic void add_held(longint unsigned first, longint unsigned last);
+    held_first.push_back(first);
+    held_last.push_back(last);
+  endfunction
+
+  function automatic bit meets_held(longint unsigned first, longint unsigned last);
+    foreach (held_first[i]) begin
+      if (held_first[i] <= last && held_last[i] >= first) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic longint unsigned last_held_before(longint unsigned when);
+    longint unsigned last;
+    last = 0;
+    foreach (held_last[i]) if (held_last[i] < when && held_last[i] > last) last = held_last[i];
+    return last;
   endfunction
 
   function automatic void fail(string what);
@@ -111,7 +141,18 @@ module jsd_tb_trace
         worst_latency[budget] = latency;
       // The bound covers the vectors of jobs that are not killed, so a late
       // release is judged by late_check once the job's status is known.
-      if (latency > bound_of(budget)) begin
+      if (held_first.size() != 0 && !meets_held(v.cycle, v.cycle + bound_of(budget))) begin
+        checked_after++;
+        if (!worst_clear.exists(budget) || latency > worst_clear[budget])
+          worst_clear[budget] = latency;
+      end
+      if (latency > bound_of(budget) && meets_held(v.cycle, v.cycle + bound_of(budget))) begin
+        exempt++;
+        if (latency > exempt_worst) exempt_worst = latency;
+      end else if (latency > bound_of(budget)) begin
+        if (held_first.size() != 0)
+          $display("trace: job %0d subcarrier %0d dispatched at cycle %0d, released at %0d, last held cycle before the dispatch %0d",
+                   entry, sc, v.cycle, cycle, last_held_before(v.cycle));
         if (jobs().list[v.job].late == 0) begin
           jobs().list[v.job].late_sc     = sc;
           jobs().list[v.job].late_cycles = latency;
@@ -186,6 +227,12 @@ module jsd_tb_trace
     foreach (worst_latency[budget])
       $display("trace: budget %0d, worst latency %0d cycles, bound %0d", budget,
                worst_latency[budget], bound_of(budget));
+    if (held_first.size() != 0)
+      $display("trace: %0d held stretches, %0d vectors checked against the bound outside them, %0d late with a held stretch in their window (worst %0d cycles)",
+               held_first.size(), checked_after, exempt, exempt_worst);
+    foreach (worst_clear[budget])
+      $display("trace: budget %0d, worst latency %0d cycles with no held stretch in the window",
+               budget, worst_clear[budget]);
   end
 
   always @(posedge i_clk) begin
