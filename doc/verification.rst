@@ -533,6 +533,115 @@ specification's bound of 4 x budget + 64 cycles from dispatch to release for
 every vector. The contract of the admission check itself is internal and is
 not observed.
 
+Output held in stretches
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The admission check assumes that the output path takes data three cycles in
+four, and the load and drain allowance of ``jsd_disp`` assumes that the
+result bus is not oversubscribed (see the known issues). The tests below
+hold the output off for long stretches under the heaviest result traffic
+the specification allows: 8x8 4096-QAM LLR output with 96-byte records (six
+16-byte write beats in the mm build, twelve 8-byte output beats in the
+stream build), one matrix per 255 subcarriers so that the input does not
+set the pace, and budgets 8 (the smallest for Nt 8), 128 and 1024 mixed in
+one doorbell. The ``hold_w``, ``hold_b``, ``hold_short`` and ``hold_long``
+tests each have one job with 1024-QAM on its last stream, whose 94-byte
+records do not fill whole beats.
+
+A scenario line ``stall period=P length=L count=N`` holds the output in the
+first L cycles of each of N periods of P cycles. The stretches start on an
+aligned block of four and are whole blocks long, so every block outside
+them keeps the usual pattern of one low cycle. In the mm build ``hold=w``
+keeps ``awready`` and ``wready`` low, and ``hold=b`` keeps write responses
+back, so that the block runs out of its 16 write bursts with ``wready``
+still at its usual pattern. In the stream build the sink holds ``tready``
+low.
+
+The interface specification (Ordering and timing) gives the latency bound
+only while the output path accepts data at least three cycles in four, and
+says that a vector is dispatched only when its bound can be met. We read
+the rate per aligned block of four, as everywhere in the testbench. The
+trace checker therefore checks the bound for every vector whose window from
+its dispatch to dispatch + 4 x budget + 64 holds no held cycle, which
+includes the vectors dispatched right after a stretch, behind the backlog
+it left. A vector with a held cycle in its window is not checked against
+any bound, and the checker counts such vectors that left late and prints
+their worst latency. Every other check is unchanged: output bytes against
+the model, status words, ``LAST_STAT``, ``IRQ_STATUS`` and ``o_irq``,
+dispatch and release order with every vector leaving exactly once,
+``VECTORS``, ``BUSY`` and ``CYCLE   S`` at the end, the watchdog, and every
+assertion of the block and the testbench. These scenarios also read
+``PAIRS`` (``check_pairs``) and c   ompare it with the node pairs that the
+model visited.
+
+==================================  =====================================  =======
+test                                output held (cycles of each period     vectors
+                                    and periods)
+==================================  =====================================  =======
+``top_result_bus_hold_w``           write readies: 128 of 256 x 40,        1350
+                                    768 of 1024 x 12, 48 of 64 x 100,
+                                    3072 of 4096 x 3
+``top_result_bus_hold_b``           responses: 1536 of 2048 x 6, then      871
+                                    responses and write readies: 768 of
+                                    1024 x 12
+``top_result_bus_hold_max``         responses: 16,384 once, from the       606
+                                    64th dispatch
+``top_result_bus_hold_gap``         write readies: 128 of 256 x 100        885
+``stream_result_bus_hold_short``    12 of 16 x 800, 8 of 32 x 300,         504
+                                    48 of 64 x 150
+``stream_result_bus_hold_long``     128 of 256 x 70, 768 of 1024 x 16,     847
+                                    3072 of 4096 x 3
+``stream_result_bus_hold_max``      16,384 once, from the 64th dispatch    606
+``stream_result_bus_hold_gap``      128 of 256 x 100                       885
+==================================  =====================================  =======
+
+Results, each from ``make test TESTS=<test>`` or ``make test VARIANT=stream
+TESTS=<test>`` with the seed of its list. The checked vectors are those
+with no held cycle in their window, and the worst latency is taken over
+them.
+
+==================================  ======  =======  =======  ===============  ======
+test                                seed    cycles   checked  worst, budget 8  result
+                                                     vectors  (bound 96)
+==================================  ======  =======  =======  ===============  ======
+``top_result_bus_hold_w``           90      43,890   575      78               pass
+``top_result_bus_hold_b``           91      26,632   420      78               pass
+``top_result_bus_hold_max``         92      24,694   496      75               pass
+``top_result_bus_hold_gap``         82      19,900   144      79               pass
+``stream_result_bus_hold_short``    93      30,510   0        none             pass
+``stream_result_bus_hold_long``     94      43,386   333      96               pass
+``stream_result_bus_hold_max``      95      27,456   539      95               pass
+``stream_result_bus_hold_gap``      82      29,980   282      98               known
+==================================  ======  =======  =======  ===============  ======
+
+What they showed:
+
+* No test deadlocked. After a stall of 16,384 cycles with as many vectors
+  in flight as the block admitted (48 in the mm build, with all 16 write
+  bursts waiting for their responses, and 35 in the stream build), both
+  builds drained and every job retired with its own status. Vectors held through the stall left up to
+  15,938 cycles (mm) and 16,431 cycles (stream) after their dispatch, which
+  the specification allows.
+* Every output byte, status word, interrupt bit and counter matched the
+  model in all eight tests, ``PAIRS`` included, and no assertion fired.
+* In the mm build every checked vector met the bound, with at most 79 of 96
+  cycles at budget 8 and 562 of 576 at budget 128, whether the write readies
+  or the write responses were held.
+* In the stream build the bound is missed. In ``stream_result_bus_hold_gap``
+  subcarrier 1 of job 2 (budget 8) is dispatched at cycle 12,302, 18 cycles
+  after a stretch ended, and leaves at cycle 12,400, 98 cycles after its
+  dispatch, while ``tready`` keeps to three cycles in four up to cycle
+  12,411. Seeds 96 and 97 of the same scenario, run by hand, miss by one
+  cycle in the same way, at subcarrier 1 of jobs 2 and 4, the first budget-8
+  jobs after a budget-128 and a budget-1024 job.
+  ``stream_result_bus_hold_long`` reaches exactly 96 and
+  ``stream_result_bus_hold_max`` 95. The test is listed as known.
+* In ``stream_result_bus_hold_short`` every window holds a held cycle, so
+  only the checks other than the bound apply there.
+* Without stretches, jobs of the same shape at budgets 8 and 128 gave at
+  most 75 cycles at budget 8 in the stream build (seeds 83 to 85, run by
+  hand), so the miss comes with the backlog that a stretch leaves.
+
 Cover points
 ------------
 
