@@ -48,7 +48,7 @@ module jsd_disp
 
   localparam int unsigned CONTEXTS = ENGINES * NUM_CTX;
   localparam int unsigned CTX_INDEX_W = $clog2(CONTEXTS);
-  localparam int unsigned COST_W = 6;  // release time of an entry in thirds of a cycle
+  localparam int unsigned COST_W = 7;  // release time of an entry in thirds of a cycle
   localparam int unsigned TIME3_W = 16;
   localparam int unsigned BEAT_W = 2;
   // Cycles from the grant to the last result beat on the result bus, apart
@@ -61,16 +61,19 @@ module jsd_disp
   localparam int unsigned R_TRI = NT_MAX * (NT_MAX + 1) / 2;
 
   // RELEASE COSTS
-  localparam int unsigned COST_END = 4;  // end marker, 4/3 cycle
   localparam int unsigned COST_KILLED = 3;  // one release cycle
   // A chunk leaves in CHUNK_BYTES / OUT_BYTES beats, each 4/3 cycle at the
   // assumed output rate, so 4/3 cycle in the mm build and 8/3 in the stream
   // build.
   localparam int unsigned COST_CHUNK = 4 * CHUNK_BYTES / OUT_BYTES;
+  // The end chunk of a job takes a place in the data mover's chunk queue, so
+  // it holds back the release of the entries behind it like a data chunk.
+  localparam int unsigned COST_END = COST_CHUNK;
   localparam int unsigned COST_ROW = 6;  // two cycles per row on the row port
   localparam int unsigned COST_SOFT = COST_CHUNK > COST_ROW ? COST_CHUNK : COST_ROW;
   localparam int unsigned HARD_HEAD_BYTES = 4;  // metric and exponent of a hard record
   localparam int unsigned MAX_CHUNKS = 7;  // largest count of the 3-bit chunk counter
+  localparam int unsigned ENDS_W = 2;  // end markers counted ahead of an entry
 
   // The head's own search end plus its largest record must fit its deadline.
   if (LOAD_DRAIN_CYCLES + MAX_CHUNKS * COST_SOFT / 3 + 1 > DEADLINE_SLACK) begin : g_overhead_check
@@ -82,6 +85,7 @@ module jsd_disp
     jsd_vrec_t         vrec;
     logic              killed;
     logic [COST_W-1:0] cost3;   // release time, worked out before the queue
+    logic [ENDS_W-1:0] ends;    // end markers right ahead of it, saturated
   } rec_t;
 
   // R as held here, upper triangle only.
@@ -119,7 +123,8 @@ module jsd_disp
   // thirds of a cycle per chunk at the assumed rate. The buffer's one row
   // port also writes and reads one row per 16-lane result beat, so a soft
   // record is charged the larger of the two per beat. A killed entry still
-  // takes a release cycle, and a hard record one row each way.
+  // takes a release cycle, an end marker one chunk, and a hard record one
+  // row each way.
   function automatic logic [COST_W-1:0] cost3_of(logic out_hard, logic [NT_W-1:0] nt,
                                                  logic [NT_MAX-1:0][QAM_W-1:0] qam, logic eoj,
                                                  logic killed);
@@ -223,11 +228,27 @@ module jsd_disp
   assign a_pop = rreq_fire || (a_valid && a_vrec.eoj && jobend_done_now && w_push_ready);
   assign w_push = a_pop;
 
+  // END MARKERS AHEAD
+  logic [ENDS_W-1:0] ends_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ends_r <= '0;
+    end else if (w_push) begin
+      if (!a_vrec.eoj) begin
+        ends_r <= '0;
+      end else if (ends_r != '1) begin
+        ends_r <= ends_r + 1'b1;
+      end
+    end
+  end
+
   always_comb begin
     w_push_rec.vrec = a_vrec;
     w_push_rec.killed = a_vrec.eoj ? i_killed[a_vrec.job] : !rreq_read;
     w_push_rec.cost3 =
         cost3_of(a_vrec.vp.out_hard, a_vrec.vp.nt, a_vrec.vp.qam, a_vrec.eoj, w_push_rec.killed);
+    w_push_rec.ends = a_vrec.eoj ? '0 : ends_r;
   end
 
   always_ff @(posedge i_clk) begin
@@ -391,14 +412,20 @@ module jsd_disp
   // The release time and kind of the entry are kept beside it, so that the
   // admission bound is fed from flops and not through the queue's read mux.
   // They still hold while the entry waits behind the head, because the queue
-  // head moves on only after that.
-  logic [COST_W-1:0] alloc_cost3_r;
+  // head moves on only after that. The reorder buffer reports no release for
+  // an end marker, so the entry behind it carries its cost in the backlog.
+  logic [COST_W-1:0] alloc_cost3_r;  // with the end markers ahead
+  logic [COST_W-1:0] alloc_out3_r;  // its own
   logic              alloc_live_r;
+  logic [COST_W-1:0] ends_cost3;
+
+  assign ends_cost3 = COST_W'(b_rec.ends) * COST_W'(COST_END);
 
   always_ff @(posedge i_clk) begin
     if (alloc_start) begin
       alloc_r       <= alloc_meta;
-      alloc_cost3_r <= b_rec.cost3;
+      alloc_cost3_r <= b_rec.cost3 + ends_cost3;
+      alloc_out3_r  <= b_rec.cost3;
       alloc_live_r  <= b_live;
     end
   end
@@ -520,11 +547,13 @@ module jsd_disp
 
   // ADMISSION
   // End markers are left out of the admission count, because the reorder
-  // buffer gives no release pulse for them. Their output time of one chunk
-  // per job is not charged.
+  // buffer gives no release pulse for them. They move the bound when they are
+  // allocated, and the entry after them carries them in the backlog.
   logic adm_alloc_valid;
+  logic adm_end_valid;
 
   assign adm_alloc_valid = alloc_fire && !o_alloc.eoj;
+  assign adm_end_valid   = alloc_fire && o_alloc.eoj;
 
   jsd_disp_adm #(
       .COST_W (COST_W),
@@ -535,7 +564,9 @@ module jsd_disp
       .i_alloc_valid   (adm_alloc_valid),
       .i_alloc_tag     (i_alloc_tag),
       .i_alloc_cost3   (alloc_cost3_r),
+      .i_alloc_out3    (alloc_out3_r),
       .i_alloc_live    (alloc_live_r),
+      .i_end_valid     (adm_end_valid),
       .i_grant_valid   (grant),
       .i_grant_tag     (c_tag_r),
       .i_rel_valid     (i_rel_valid),
@@ -637,13 +668,14 @@ module jsd_disp
 
   // UNUSED
   // The lower triangle of R, the exponent and the singular flags of the R
-  // response are not needed for the search. The head is never killed, and
-  // its release time is kept with its other prepared values.
+  // response are not needed for the search. The head is never killed, its
+  // release time is kept with its other prepared values, and the end markers
+  // ahead of it were counted at its allocation.
   logic unused;
 
   always_comb begin
     unused = ^{in_count, wait_count, i_rrsp.exponent, i_rrsp.singular, c_rec_r.killed,
-               c_rec_r.cost3};
+               c_rec_r.cost3, c_rec_r.ends};
     for (int i = 1; i < NT_MAX; i++) begin
       for (int j = 0; j < i; j++) begin
         unused = unused ^ (^i_rrsp.r[i][j]);
@@ -704,8 +736,8 @@ module jsd_disp
 
   a_alloc_kept_matches_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      alloc_valid_r || b_alloc_done_r |-> b_valid && alloc_cost3_r == b_rec.cost3
-      && alloc_live_r == b_live);
+      alloc_valid_r || b_alloc_done_r |-> b_valid && alloc_out3_r == b_rec.cost3
+      && alloc_cost3_r == b_rec.cost3 + ends_cost3 && alloc_live_r == b_live);
 
   a_move_has_r :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) b_move |-> r_head_valid);
@@ -721,6 +753,24 @@ module jsd_disp
   ) + 1'b1);
 
 `ifndef SYNTHESIS
+  // An entry allocated right after an end marker carries the marker's cost
+  // on top of its own in the backlog.
+  logic alloc_after_end_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      alloc_after_end_r <= 1'b0;
+    end else if (alloc_fire) begin
+      alloc_after_end_r <= o_alloc.eoj;
+    end
+  end
+
+  a_end_charged :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      alloc_fire && !o_alloc.eoj && alloc_after_end_r |-> alloc_cost3_r >= alloc_out3_r + COST_W'(
+      COST_END
+  ));
+
   // Allocation in record order: tags come back consecutively.
   logic             tag_seen_r;
   logic [ROB_W-1:0] tag_last_r;

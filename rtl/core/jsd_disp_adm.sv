@@ -2,7 +2,7 @@
 module jsd_disp_adm
   import jsd_pkg::*;
 #(
-    parameter int unsigned COST_W  = 6,  // release time of one entry, in thirds of a cycle
+    parameter int unsigned COST_W  = 7,  // release time of one entry, in thirds of a cycle
     parameter int unsigned TIME3_W = 16  // three times a cycle count
 ) (
     input logic i_clk,
@@ -11,8 +11,10 @@ module jsd_disp_adm
     // REORDER BUFFER ALLOCATION, ANY ENTRY
     input logic              i_alloc_valid,
     input logic [ ROB_W-1:0] i_alloc_tag,
-    input logic [COST_W-1:0] i_alloc_cost3,
+    input logic [COST_W-1:0] i_alloc_cost3,  // with the end markers just ahead of it
+    input logic [COST_W-1:0] i_alloc_out3,   // its own
     input logic              i_alloc_live,   // a vector to be searched, added at its grant
+    input logic              i_end_valid,    // an end marker, cost i_alloc_out3, no release
 
     // GRANT OF THE HEAD
     input logic             i_grant_valid,
@@ -100,19 +102,20 @@ module jsd_disp_adm
   // and the output moves three chunks in four cycles. Each new entry k makes
   // it max(bound, search end of k) plus its output time, 4/3 of a cycle per
   // chunk and one cycle for a killed entry, which has no chunk but still
-  // takes a release cycle. Scaling by three keeps the 4/3 exact. With
-  // nothing ahead the bound is zero.
+  // takes a release cycle. An end marker adds one chunk when it is
+  // allocated, although it is not counted as an entry. Scaling by three keeps
+  // the 4/3 exact. With nothing ahead the bound is zero.
   logic [TIME3_W-1:0] bound3_r;
   logic [TIME3_W-1:0] head_out3;
   logic [TIME3_W-1:0] alloc_out3;
   logic               ahead_none;
 
   assign head_out3  = TIME3_W'(i_head_cost3);
-  assign alloc_out3 = TIME3_W'(i_alloc_cost3);
+  assign alloc_out3 = TIME3_W'(i_alloc_out3);
   assign ahead_none = ahead == '0;
 
-  // One cycle of the bound from a given base. The grant adds the head and
-  // a killed entry adds its release time.
+  // One cycle of the bound from a given base. The grant adds the head, and
+  // a killed entry or an end marker adds its release time.
   function automatic logic [TIME3_W-1:0] bound_step(
       logic [TIME3_W-1:0] base, logic [TIME3_W-1:0] peak_in, logic [TIME3_W-1:0] add);
     logic [TIME3_W-1:0] peak;
@@ -124,9 +127,9 @@ module jsd_disp_adm
     return now > TIME3_W'(3) ? now - TIME3_W'(3) : '0;
   endfunction
 
-  // Every case is worked out at once, and the grant, the allocation of a
-  // killed entry and the test for entries ahead only pick one at the end,
-  // since all three come late.
+  // Every case is worked out at once, and the grant, the allocation of an
+  // entry with no search and the test for entries ahead only pick one at the
+  // end, since all three come late.
   logic [TIME3_W-1:0] head_search3;  // zero for an unbounded head
   logic [TIME3_W-1:0] bound_idle;
   logic [TIME3_W-1:0] bound_idle_empty;
@@ -134,7 +137,7 @@ module jsd_disp_adm
   logic [TIME3_W-1:0] bound_killed_empty;
   logic [TIME3_W-1:0] bound_grant;
   logic [TIME3_W-1:0] bound_grant_empty;
-  logic               killed_alloc;
+  logic               unsearched_alloc;  // a killed entry or an end marker
 
   assign head_search3       = i_head_unbounded ? '0 : i_head_search3;
   assign bound_idle         = bound_step(bound3_r, '0, '0);
@@ -143,14 +146,14 @@ module jsd_disp_adm
   assign bound_killed_empty = bound_step('0, '0, alloc_out3);
   assign bound_grant        = bound_step(bound3_r, head_search3, head_out3);
   assign bound_grant_empty  = bound_step('0, head_search3, head_out3);
-  assign killed_alloc       = i_alloc_valid && !i_alloc_live;
+  assign unsearched_alloc   = (i_alloc_valid && !i_alloc_live) || i_end_valid;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       bound3_r <= '0;
     end else if (i_grant_valid) begin
       bound3_r <= ahead_none ? bound_grant_empty : bound_grant;
-    end else if (killed_alloc) begin
+    end else if (unsearched_alloc) begin
       bound3_r <= ahead_none ? bound_killed_empty : bound_killed;
     end else begin
       bound3_r <= ahead_none ? bound_idle_empty : bound_idle;
@@ -201,7 +204,14 @@ module jsd_disp_adm
   assert property (@(posedge i_clk) disable iff (!i_rst_n) unbounded_count_r <= entries_r);
 
   a_grant_and_alloc_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_grant_valid && unsearched_alloc));
+
+  a_end_not_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_end_valid && i_alloc_valid));
+
+  // The end markers just ahead of an entry only add to its backlog cost.
+  a_alloc_cost_own :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(i_grant_valid && i_alloc_valid && !i_alloc_live));
+      i_alloc_valid |-> i_alloc_cost3 >= i_alloc_out3);
 
 endmodule
