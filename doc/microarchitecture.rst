@@ -327,20 +327,70 @@ Admission
 
 ``jsd_disp`` grants a vector only if it can still leave within its bound of
 4 x budget + 64 cycles. Release is in order, so a vector leaves after every
-older vector has left. We keep one running bound on the release cycle of
-the youngest allocated entry. Each entry, in allocation order, moves it to
-``max(bound, search end) + release time``, where the search end of a vector
-is its grant cycle plus 4 x budget plus 41 cycles of load and drain, and
-the release time is what the entry costs at the output: 4/3 cycle per
-output beat at the assumed rate of three beats in four cycles (one beat per
-16-byte chunk in the mm build, two in the stream build), at least two cycles
-per soft result beat for the reorder buffer's row port, one cycle for a
-killed entry and 4/3 cycle for an end marker. An entry of a killed job is
-allocated without the check, because it produces no output, so it can leave
-after its own bound. The bound only falls with
-time, and it restarts when nothing older is unreleased. A vector is granted
-when the bound it would produce is within its deadline. A vector behind an
-unreleased unbounded one waits for its release.
+older vector has left. The reorder buffer releases a vector once the data
+mover has taken its last chunk. We keep two estimates of the release cycle,
+and a vector is granted only when both are within its deadline:
+
+* The running bound is an estimate of the release cycle of the youngest
+  allocated entry. Each entry, in allocation order, moves it to
+  ``max(bound, search end) + release time``, where the search end of a
+  vector is its grant cycle plus 4 x budget plus 41 cycles of load and
+  drain. The bound falls by one cycle every cycle, and it restarts when
+  nothing older is unreleased.
+* The backlog is the sum of the release times of the unreleased entries up
+  to and including the vector. It falls only when entries are released.
+
+The bound falls with time even while the output is held, so after a stall
+it no longer covers the entries that are still waiting. From then on the
+backlog holds the grants back, for as long as the output stays the
+bottleneck.
+
+The release time is what an entry costs at the output:
+
+* 4/3 cycle per output beat at the assumed rate of three beats in four
+  cycles (one beat per 16-byte chunk in the mm build, two in the stream
+  build), and at least two cycles per soft result beat for the reorder
+  buffer's row port;
+* one cycle for a killed entry;
+* one chunk for an end marker (4/3 cycle in the mm build, 8/3 in the stream
+  build), because the end chunk takes a place in the data mover's chunk
+  queue like a data chunk.
+
+End markers take a reorder-buffer entry, but the reorder buffer reports no
+release for them, so the admission does not count them as entries. An end
+marker moves the bound when it is allocated. In the backlog its cost is
+carried by the entry allocated after it, which is released after it. Up to
+three end markers in a row are carried this way. An entry of a killed job
+is allocated without the check, because it produces no output, so it can
+leave after its own bound. A vector behind an unreleased unbounded one
+waits for its release.
+
+End markers were not charged before, and the stream build missed the bound
+after the output had been held (``stream_result_bus_hold_gap`` and
+``stream_result_bus_hold_jobs``, 97 and 98 cycles against 96 at budget 8).
+We traced ``stream_result_bus_hold_jobs`` (seed 96) with a probe bound into
+``jsd_disp_adm`` and ``jsd_sif_out``, which is not part of the project:
+
+* Each vector has a 96-byte record (6 chunks and 12 output beats, costed at
+  16 cycles), and the output is the bottleneck. 500 cycles after the last
+  stretch, every grant still came in the cycle after a release that brought
+  the backlog down to exactly 96 cycles, with five records ahead. The bound
+  was about 74 cycles then.
+* The chunk queue of ``jsd_sif_out`` stayed full, so the reorder buffer
+  released an entry only as fast as the queue gave up chunks, one per two
+  output beats. Releases came 15 to 17 cycles apart within a job, and 19
+  cycles apart across the end of job 31. The end chunk had taken a place in
+  the queue, and it left the queue only once the byte buffer was empty.
+* Job 32 subcarrier 0 was granted with five records and that end marker
+  ahead of it, 37 chunks against the 36 that were charged, and it left 97
+  cycles after its dispatch.
+
+With the end marker charged, both tests give at most 95 cycles at budget 8
+(``make test VARIANT=stream TESTS=stream_result_bus_hold_gap`` and
+``TESTS=stream_result_bus_hold_jobs``). A run of more than three end
+markers between two records (several bad jobs, or jobs killed before any of
+their vectors, in a row) is charged in full in the bound only, and no test
+covers such a run while the output is held.
 
 The 41-cycle allowance is a contract: an engine delivers the last result
 beat of a vector, and the reorder buffer takes it, within 4 x budget + 41

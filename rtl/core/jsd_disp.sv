@@ -66,9 +66,11 @@ module jsd_disp
   // assumed output rate, so 4/3 cycle in the mm build and 8/3 in the stream
   // build.
   localparam int unsigned COST_CHUNK = 4 * CHUNK_BYTES / OUT_BYTES;
-  // The end chunk of a job takes a place in the data mover's chunk queue, so
-  // it holds back the release of the entries behind it like a data chunk.
-  localparam int unsigned COST_END = COST_CHUNK;
+  // With a port narrower than a chunk, the end chunk of a job takes a place
+  // in the data mover's chunk queue and holds back the release of the entries
+  // behind it like a data chunk. The mm write engine takes it without a write
+  // beat, and it is not charged there.
+  localparam int unsigned COST_END = OUT_BYTES < CHUNK_BYTES ? COST_CHUNK : 0;
   localparam int unsigned COST_ROW = 6;  // two cycles per row on the row port
   localparam int unsigned COST_SOFT = COST_CHUNK > COST_ROW ? COST_CHUNK : COST_ROW;
   localparam int unsigned HARD_HEAD_BYTES = 4;  // metric and exponent of a hard record
