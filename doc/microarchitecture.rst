@@ -352,13 +352,14 @@ The release time is what an entry costs at the output:
   build), and at least two cycles per soft result beat for the reorder
   buffer's row port;
 * one cycle for a killed entry;
-* one chunk for an end marker (4/3 cycle in the mm build, 8/3 in the stream
-  build), because the end chunk takes a place in the data mover's chunk
-  queue like a data chunk.
+* in the stream build, 8/3 cycle for an end marker, because the end chunk
+  takes a place in the data mover's chunk queue like a data chunk. The mm
+  write engine takes an end chunk without a write beat, and it is not
+  charged there.
 
 End markers take a reorder-buffer entry, but the reorder buffer reports no
-release for them, so the admission does not count them as entries. An end
-marker moves the bound when it is allocated. In the backlog its cost is
+release for them, so the admission does not count them as entries. In the
+stream build an end marker moves the bound when it is allocated. In the backlog its cost is
 carried by the entry allocated after it, which is released after it. Up to
 three end markers in a row are carried this way. An entry of a killed job
 is allocated without the check, because it produces no output, so it can
@@ -387,7 +388,14 @@ We traced ``stream_result_bus_hold_jobs`` (seed 96) with a probe bound into
 
 With the end marker charged, both tests give at most 95 cycles at budget 8
 (``make test VARIANT=stream TESTS=stream_result_bus_hold_gap`` and
-``TESTS=stream_result_bus_hold_jobs``). A run of more than three end
+``TESTS=stream_result_bus_hold_jobs``). The testbench of ``jsd_disp`` has a
+scenario of the same traffic (``SCENARIO=5``, and ``OUT_BYTES=8`` for the
+stream build) with a model of the stream data mover's queue, buffer and
+slice. With the old admission it fails on 12 vectors, 97 cycles against 96,
+and with the new one its worst vector takes 94 cycles.
+Charging end markers in the mm build as well cost one of the 48 vectors in
+flight that ``top_result_bus_8x8`` and ``top_result_bus_hold_b`` require,
+since 48 records of 12 cycles fill the 576 cycles of budget 128 exactly. A run of more than three end
 markers between two records (several bad jobs, or jobs killed before any of
 their vectors, in a row) is charged in full in the bound only, and no test
 covers such a run while the output is held.

@@ -3,7 +3,11 @@
 // idle contexts, 2 the utilization operating point, 3 a killed job
 // queued behind a long search and ahead of a small-budget job, and 4 killed
 // jobs of 56 to 68 vectors between live ones, so that 59 to 71 entries are
-// allocated from one grant to the next and the tags wrap in between.
+// allocated from one grant to the next and the tags wrap in between. 5 runs
+// forty short 8x8 4096-QAM soft jobs at budget 8 while the output is held in
+// the first 128 cycles of 40 periods of 256. With OUT_BYTES under a chunk
+// the output is the stream data mover's chunk queue in front of a narrower
+// port.
 module jsd_disp_tb
   import jsd_pkg::*;
 #(
@@ -14,7 +18,8 @@ module jsd_disp_tb
     parameter int ENGINE_EXTRA  = 28,      // cycles past 4 x budget from first beat to result
     parameter int CONTEXTS_USED = 48,      // contexts that ever request
     parameter int MAX_CYCLES    = 400000,
-    parameter int RESET_AT      = 0        // cycle of a reset in mid-traffic, 0 for none
+    parameter int RESET_AT      = 0,       // cycle of a reset in mid-traffic, 0 for none
+    parameter int OUT_BYTES     = CHUNK_BYTES  // bytes per output beat
 );
 
   localparam int ENGINES = NUM_ENGINES;
@@ -61,7 +66,8 @@ module jsd_disp_tb
   logic         [     NSC_W-1:0] trc_sc;
 
   jsd_disp #(
-      .ENGINES(ENGINES)
+      .ENGINES  (ENGINES),
+      .OUT_BYTES(OUT_BYTES)
   ) dut (
       .i_clk              (clk),
       .i_rst_n            (rst_n),
@@ -387,8 +393,86 @@ module jsd_disp_tb
 
   // Output: the head entry, once its result is in, sends one chunk in
   // every ready cycle and is released with its last chunk.
+  //
+  // With OUT_BYTES under a chunk, the head sends a chunk in every cycle in
+  // which the stream data mover's queue of MOVER_DEPTH chunks has room. The
+  // mover model follows the microarchitecture (Stream data mover): a chunk
+  // is taken into a byte buffer once at most one beat is left there, beats go
+  // to the port through a two-entry register slice, and the end chunk of a
+  // job is taken only with the buffer empty. It then puts the job's
+  // retirement into the slice, which takes a cycle at the slice's output.
+  localparam int MOVER_DEPTH = 16;
+  localparam int CHUNK_BEATS = CHUNK_BYTES / OUT_BYTES;
+  localparam bit MOVER = OUT_BYTES < CHUNK_BYTES;
+  localparam int HOLD_START = 3000;
+  localparam int HOLD_PERIOD = 256;
+  localparam int HOLD_LENGTH = 128;
+  localparam int HOLD_COUNT = 40;
+
+  typedef enum int {
+    SLICE_NONE,
+    SLICE_BEAT,
+    SLICE_RETIRE
+  } slice_e;
+
   int head_sent = 0;
   bit out_ready;
+  bit mover_q[$];  // 1 for an end chunk
+  int buffer_beats = 0;
+  slice_e slice_out = SLICE_NONE;
+  slice_e slice_skid = SLICE_NONE;
+  int held_late = 0;  // vectors late with a held cycle in their window
+
+  function automatic bit held(int c);
+    return SCENARIO == 5 && c >= HOLD_START && c < HOLD_START + HOLD_PERIOD * HOLD_COUNT
+        && (c - HOLD_START) % HOLD_PERIOD < HOLD_LENGTH;
+  endfunction
+
+  function automatic bit window_held(int first, int last);
+    for (int c = first; c <= last; c++) begin
+      if (held(c)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  initial
+    forever
+      @(posedge clk) begin
+        if (!rst_n || !MOVER) begin
+          mover_q.delete();
+          buffer_beats = 0;
+          slice_out = SLICE_NONE;
+          slice_skid = SLICE_NONE;
+        end else begin
+          automatic bit     push_ready = slice_skid == SLICE_NONE;
+          automatic bit     out_free = slice_out == SLICE_NONE || slice_out == SLICE_RETIRE
+              || (!held(cyc) && cyc % 4 != 3);
+          automatic slice_e push = SLICE_NONE;
+          automatic int     base = buffer_beats;
+          if (push_ready && buffer_beats != 0) begin
+            push = SLICE_BEAT;
+            base = buffer_beats - 1;
+          end
+          if (mover_q.size() != 0 && !mover_q[0] && base <= 1) begin
+            void'(mover_q.pop_front());
+            base += CHUNK_BEATS;
+          end else if (mover_q.size() != 0 && mover_q[0] && buffer_beats == 0 && push_ready) begin
+            void'(mover_q.pop_front());
+            push = SLICE_RETIRE;
+          end
+          buffer_beats = base;
+          if (out_free) begin
+            if (slice_skid != SLICE_NONE) begin
+              slice_out  = slice_skid;
+              slice_skid = SLICE_NONE;
+            end else begin
+              slice_out = push;
+            end
+          end else if (push != SLICE_NONE) begin
+            slice_skid = push;
+          end
+        end
+      end
 
   initial
     forever
@@ -397,10 +481,14 @@ module jsd_disp_tb
         if (!rst_n) begin
           head_sent = 0;
         end else begin
-          out_ready = (OUT_EXACT != 0) ? (cyc % 4 != 3) : chance(75);
+          if (MOVER) out_ready = mover_q.size() < MOVER_DEPTH;
+          else out_ready = !held(cyc) && ((OUT_EXACT != 0) ? (cyc % 4 != 3) : chance(75));
           if (rob_q.size() != 0 && rob_q[0].ready) begin
             if (rob_q[0].chunks == 0 || out_ready) begin
-              if (rob_q[0].chunks != 0) head_sent++;
+              if (rob_q[0].chunks != 0) begin
+                head_sent++;
+                if (MOVER) mover_q.push_back(rob_q[0].vr.eoj);
+              end
               if (head_sent >= rob_q[0].chunks) begin
                 automatic vec_c v = rob_q.pop_front();
                 // the reorder buffer gives no release pulse for end markers
@@ -409,7 +497,12 @@ module jsd_disp_tb
                 head_sent = 0;
                 released++;
                 // the vector leaves in the cycle the release is seen
-                if (!v.vr.eoj && !v.dropped && !v.vr.vp.unbounded) begin
+                if (!v.vr.eoj && !v.dropped && !v.vr.vp.unbounded && window_held(
+                        v.grant_cycle, v.grant_cycle + 4 * int'(v.vr.vp.budget) + 64
+                    )) begin
+                  // the bound is given only while the output takes three beats in four
+                  if (cyc + 1 - v.grant_cycle > 4 * int'(v.vr.vp.budget) + 64) held_late++;
+                end else if (!v.vr.eoj && !v.dropped && !v.vr.vp.unbounded) begin
                   automatic
                   int
                   margin = (cyc + 1 - v.grant_cycle) - (4 * int'(v.vr.vp.budget) + 64);
@@ -594,6 +687,11 @@ module jsd_disp_tb
         end
         add_job(first_job + 26, 2, 1, 1'b1, 1'b0, 4, 2, 1, 1'b0);
       end
+      5: begin
+        for (int job = first_job; job < first_job + 40; job++) begin
+          add_job(job, 8, 6, 1'b0, 1'b0, 8, 16, 16, 1'b0);
+        end
+      end
       default: begin
         for (int job = first_job; job < first_job + JOBS; job++) begin
           automatic int nt = $urandom_range(1, NT_MAX);
@@ -692,6 +790,11 @@ module jsd_disp_tb
       $display("grants after the first: 8th at %0d, 48th at %0d, last at %0d cycles",
                grant_cycles[7] - grant_cycles[0], grant_cycles[47] - grant_cycles[0],
                grant_cycles[$] - grant_cycles[0]);
+    end
+    if (SCENARIO == 5) begin
+      $display("%0d vectors late with a held cycle in their window", held_late);
+      if (bounded_checked < 100) fail("fewer than 100 vectors checked outside the held stretches");
+      if (held_late == 0) fail("no vector was held up by the stretches");
     end
     if (trace_q.size() != 0 || alloc_q.size() != 0) fail("trace or allocation missing");
     if (beats_checked == 0) fail("no load beat checked");
