@@ -438,11 +438,32 @@ module jsd_sif_in
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // The top gates the input valid with its reset input, one edge before the
+  // reset copy of this unit falls, so a waiting beat may vanish at the first
+  // edge in reset. The hold is therefore judged one edge late, and only when
+  // the copy shows that the edge was not in reset. A disable iff on the
+  // copy cannot excuse that edge in both simulators, because Verilator 5.052
+  // reads the copy from before the edge where the standard reads its value
+  // after it.
+  logic                         in_wait_r;  // a beat waited at the edge before last
+  logic                         in_check_r;
+  logic                         in_held_r;  // it was offered unchanged at the last edge
+  logic [AXIS_DATA_W+TUSER_W:0] in_beat_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_wait_r  <= 1'b0;
+      in_check_r <= 1'b0;
+    end else begin
+      in_wait_r  <= i_s_axis_tvalid && !o_s_axis_tready;
+      in_check_r <= in_wait_r;
+    end
+    in_held_r <= i_s_axis_tvalid && {i_s_axis_tdata, i_s_axis_tuser, i_s_axis_tlast} === in_beat_r;
+    in_beat_r <= {i_s_axis_tdata, i_s_axis_tuser, i_s_axis_tlast};
+  end
+
   a_input_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rst_n && i_s_axis_tvalid && !o_s_axis_tready |=> i_s_axis_tvalid && $stable(
-      {i_s_axis_tdata, i_s_axis_tuser, i_s_axis_tlast}
-  ));
+  assert property (@(posedge i_clk) i_rst_n && in_check_r |-> in_held_r);
 
   a_input_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_s_axis_tvalid |-> !$isunknown(
