@@ -22,6 +22,7 @@ module jsd_sif_tb
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
+  logic port_rst_n = 1'b1;  // gates the stream ports, see the mid-traffic reset
 
   always #1.389 clk = ~clk;
 
@@ -35,10 +36,12 @@ module jsd_sif_tb
   jsd_launch_t                  launch = '0;
   logic                         s_tvalid = 1'b0;
   logic                         s_tready;
+  logic                         unit_s_tready;
   logic        [          63:0] s_tdata = '0;
   logic        [          17:0] s_tuser = '0;
   logic                         s_tlast = 1'b0;
   logic                         m_tvalid;
+  logic                         unit_m_tvalid;
   logic                         m_tready = 1'b0;
   logic        [          63:0] m_tdata;
   logic        [           7:0] m_tkeep;
@@ -69,13 +72,13 @@ module jsd_sif_tb
       .i_launch_valid (launch_valid),
       .o_launch_ready (launch_ready),
       .i_launch       (launch),
-      .i_s_axis_tvalid(s_tvalid),
-      .o_s_axis_tready(s_tready),
+      .i_s_axis_tvalid(s_tvalid && port_rst_n),
+      .o_s_axis_tready(unit_s_tready),
       .i_s_axis_tdata (s_tdata),
       .i_s_axis_tuser (s_tuser),
       .i_s_axis_tlast (s_tlast),
-      .o_m_axis_tvalid(m_tvalid),
-      .i_m_axis_tready(m_tready),
+      .o_m_axis_tvalid(unit_m_tvalid),
+      .i_m_axis_tready(m_tready && port_rst_n),
       .o_m_axis_tdata (m_tdata),
       .o_m_axis_tkeep (m_tkeep),
       .o_m_axis_tuser (m_tuser),
@@ -98,6 +101,12 @@ module jsd_sif_tb
       .o_bus_err_valid(bus_err_valid),
       .o_bus_err_job  (bus_err_job)
   );
+
+  // The block's top gates its stream ports with the reset input, one edge
+  // before the reset copy of the unit falls, and the mid-traffic reset of
+  // the reset mode does the same.
+  assign s_tready = unit_s_tready && port_rst_n;
+  assign m_tvalid = unit_m_tvalid && port_rst_n;
 
   // CHECKING
   int unsigned failures = 0;
@@ -849,6 +858,18 @@ module jsd_sif_tb
     end
   end
 
+  // PORT RESET
+  // Once armed, the ports go into reset at the edge after one that saw an
+  // input beat wait.
+  bit port_reset_armed = 1'b0;
+
+  always @(posedge clk) begin
+    if (port_reset_armed && s_tvalid && !s_tready) begin
+      port_rst_n <= 1'b0;
+      port_reset_armed = 1'b0;
+    end
+  end
+
   // RUN
   task automatic reset_for(input int cycles);
     rst_n <= 1'b0;
@@ -902,6 +923,11 @@ module jsd_sif_tb
         if (cycle > MAX_CYCLES) break;
       end
       check(src_index > 0 && out_bytes_seen.size() > 0, "no traffic before the reset");
+
+      // The reset falls while an input beat waits, first at the ports
+      port_reset_armed = 1'b1;
+      @(negedge port_rst_n);
+      @(posedge clk);
       rst_n <= 1'b0;
       repeat (4) @(posedge clk);
       phase = 1;
@@ -911,6 +937,7 @@ module jsd_sif_tb
       s_tdata  <= src_q[0].data;
       s_tuser  <= src_q[0].user;
       s_tlast  <= src_q[0].last;
+      port_rst_n <= 1'b1;
       rst_n    <= 1'b1;
       #0.1;
       check(s_tready, "input not ready in the first cycle after reset");
