@@ -799,6 +799,30 @@ builds start together, each with ``COV_TOP_BUILD_JOBS`` compile jobs, and
 30 tests of the stream list run once under the mm list. The stream part
 has not been timed inside ``.ci/run``.
 
+In the run of the final tree above, ``stream_reset_ring_access`` failed on
+``a_input_held`` of ``jsd_sif_in`` at the first edge of every reset that
+fell while an input beat waited (first at 2,682 ns). ``jsd_top`` gates the
+input valid with the reset input one edge before the unit's reset copy
+falls, so the waiting beat disappears at that edge while the copy still
+reads high. The assertion excused that edge only through its
+``disable iff`` on the copy, which the standard evaluates after the edge
+has updated the copy and Verilator 5.052 before. A case of one reset copy and one such
+assertion splits the two simulators in the same way. The beat held its
+value, and the source and the RTL behaved as the interface specification
+requires (Reset behaviour).
+
+The assertion now judges the hold one edge late from registered values,
+and only when the copy shows that the edge was not in reset.
+``unit_sif_reset`` now lets its mid-traffic reset fall on a waiting beat
+with the ports gated first, as ``jsd_top`` does. With the earlier form of
+the assertion it failed in Verilator and passed in the simulator of
+``make test``. With the new form, the 58 tests of the stream list whose rule is a
+stream top-level test or a ``jsd_sif`` unit test passed in the 2-engine
+build (``make coverage COV_BUILDS=stream TESTS=...``),
+``stream_reset_ring_access`` included. ``jsd_sif`` measured 132 of 132
+lines and 123 of 124 branches there, since the registers of the new check
+add three lines and two branches. The full run has not been repeated.
+
 Assertions
 ----------
 
@@ -845,9 +869,9 @@ the model is probed in the default simulator alone, where it reported
 wrong LLR lanes, levels and visit counts of vectors 16 and 17. The default
 simulator took 29 s for the seven rows and Verilator 5 min 48 s for six,
 with its builds, on a machine at a load of about 40. P8 was added later,
-when ``a_input_held`` fired in the coverage build of
-``stream_reset_ring_access`` (see the known issues), and fired in both
-simulators. Tests of the stream list run with ``VARIANT=stream``.
+when the earlier form of ``a_input_held`` fired in the coverage build of
+``stream_reset_ring_access`` (see Both builds), and fires on the present
+form in both simulators. Tests of the stream list run with ``VARIANT=stream``.
 
 Assertions in generate loops
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
