@@ -202,8 +202,11 @@ simulator of ``make test`` (``make test TESTS=top_reset_ring_access``,
 fix described under "Reset window of jsd_csr", every write that waited for
 PREADY when the reset fell took effect although PREADY never rose (7 trials
 of 28), and ``a_apb_setup_stable`` failed in Verilator.
-``stream_reset_ring_access`` still fails in ``make coverage`` on
-``a_input_held`` of ``jsd_sif_in``, which is listed as a known issue.
+``stream_reset_ring_access`` also failed in ``make coverage`` on
+``a_input_held`` of ``jsd_sif_in``, because the assertion relied on its
+``disable iff`` at an edge where Verilator reads the reset copy otherwise
+than the standard. The assertion has since been rewritten (see Coverage,
+Both builds).
 
 Start state
 ~~~~~~~~~~~
@@ -800,19 +803,19 @@ input valid with the reset input one edge before the unit's reset copy
 falls, so the waiting beat disappears at that edge while the copy still
 reads high. The assertion excused that edge only through its
 ``disable iff`` on the copy, which the standard evaluates after the edge
-has updated the copy and Verilator 5.052 before. A case of one reset copy and one such
-assertion splits the two simulators in the same way. The beat held its
-value, and the source and the RTL behaved as the interface specification
-requires (Reset behaviour).
+has updated the copy and Verilator 5.052 before. A case of one reset copy
+and one such assertion splits the two simulators in the same way. The beat
+held its value, and the source and the RTL behaved as the interface
+specification requires (Reset behaviour).
 
 The assertion now judges the hold one edge late from registered values,
 and only when the copy shows that the edge was not in reset.
 ``unit_sif_reset`` now lets its mid-traffic reset fall on a waiting beat
 with the ports gated first, as ``jsd_top`` does. With the earlier form of
 the assertion it failed in Verilator and passed in the simulator of
-``make test``. With the new form, the 58 tests of the stream list whose rule is a
-stream top-level test or a ``jsd_sif`` unit test passed in the 2-engine
-build (``make coverage COV_BUILDS=stream TESTS=...``),
+``make test``. With the new form, the 58 tests of the stream list whose
+rule is a stream top-level test or a ``jsd_sif`` unit test passed in the
+2-engine build (``make coverage COV_BUILDS=stream TESTS=...``),
 ``stream_reset_ring_access`` included. ``jsd_sif`` measured 132 of 132
 lines and 123 of 124 branches there, since the registers of the new check
 add three lines and two branches. The full run has not been repeated.
