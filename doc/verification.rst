@@ -813,12 +813,13 @@ and only when the copy shows that the edge was not in reset.
 ``unit_sif_reset`` now lets its mid-traffic reset fall on a waiting beat
 with the ports gated first, as ``jsd_top`` does. With the earlier form of
 the assertion it failed in Verilator and passed in the simulator of
-``make test``. With the new form, the 58 tests of the stream list whose
+``make test``. With the new form, the 61 tests of the stream list whose
 rule is a stream top-level test or a ``jsd_sif`` unit test passed in the
 2-engine build (``make coverage COV_BUILDS=stream TESTS=...``),
 ``stream_reset_ring_access`` included. ``jsd_sif`` measured 132 of 132
-lines and 123 of 124 branches there, since the registers of the new check
-add three lines and two branches. The full run has not been repeated.
+lines and 124 of 124 branches there. The registers of the new check add
+three lines and two branches to the unit. The full run has not been
+repeated.
 
 Assertions
 ----------
