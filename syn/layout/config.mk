@@ -51,10 +51,12 @@ endif
 
 # TIMING REPAIR
 # jsd_dma drives the data pins of its read buffer macros straight from the
-# AXI read data ports. Repaired with 10 ps, these paths ended 0.2 ps short of
-# hold at BC after routing, so that unit is repaired with 25 ps.
+# AXI read data ports, and each QR step writes its column buffer macros
+# straight from its column data ports. Repaired with 10 ps, these paths ended
+# 0.2 ps (jsd_dma) and 0.9 ps (step 2) short of hold at BC after routing, so
+# those units are repaired with 25 ps.
 export SETUP_SLACK_MARGIN = 0
-ifeq ($(UNIT),jsd_dma)
+ifneq ($(filter jsd_dma jsd_qrd_step,$(UNIT)),)
 export HOLD_SLACK_MARGIN  = 25
 else
 export HOLD_SLACK_MARGIN  = 10
