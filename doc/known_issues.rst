@@ -107,14 +107,14 @@ waived, which is the limit.
 Weaknesses
 ----------
 
-* ``stream_reset_ring_access`` fails in ``make coverage`` (listed in
-  ``dv/cov/known.txt``). In the 2-engine Verilator build of the stream top,
-  ``a_input_held`` of ``jsd_sif_in`` fires at 2,682 ns, after the test's
-  reset trials and while the input is stalled. The same test passes in
-  ``make test VARIANT=stream`` with 12 engines, and the input beat held
-  its value for the cycles before the failure. The cause has not been
-  found, so it may be a fault of the block, of the stream source of the
-  testbench or of the simulator.
+* Verilator 5.052 evaluates a ``disable iff`` with the value of its
+  condition before the clock edge, where the standard takes its value after
+  the edge's updates. An assertion whose reset is a registered copy of the
+  reset input, and whose operands ``jsd_top`` gates with the input itself,
+  must not rely on ``disable iff`` to excuse the first edge in reset.
+  ``a_input_held`` of ``jsd_sif_in`` fired in the coverage build of
+  ``stream_reset_ring_access`` for this reason, and now judges the hold one
+  edge late from registered values (``unit_sif_reset`` builds the case).
 * ``top_rate_r1_4x4`` and ``top_rate_r1_4x4_steady`` fail in ``make
   coverage`` (listed in ``dv/cov/known.txt``), because their rate checks
   are sized for the 12 engines of the shipped build and the coverage build
