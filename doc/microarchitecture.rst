@@ -359,24 +359,24 @@ The release time is what an entry costs at the output:
 
 End markers take a reorder-buffer entry, but the reorder buffer reports no
 release for them, so the admission does not count them as entries. In the
-stream build an end marker moves the bound when it is allocated. In the backlog its cost is
-carried by the entry allocated after it, which is released after it. Up to
-three end markers in a row are carried this way. An entry of a killed job
+stream build an end marker moves the bound when it is allocated. In the
+backlog its cost is carried by the entry allocated after it, which is
+released after it. Up to three end markers in a row are carried this way. An entry of a killed job
 is allocated without the check, because it produces no output, so it can
 leave after its own bound. A vector behind an unreleased unbounded one
 waits for its release.
 
 End markers were not charged before, and the stream build missed the bound
 after the output had been held (``stream_result_bus_hold_gap`` and
-``stream_result_bus_hold_jobs``, 97 and 98 cycles against 96 at budget 8).
+``stream_result_bus_hold_jobs``, up to 98 cycles against 96 at budget 8).
 We traced ``stream_result_bus_hold_jobs`` (seed 96) with a probe bound into
 ``jsd_disp_adm`` and ``jsd_sif_out``, which is not part of the project:
 
-* Each vector has a 96-byte record (6 chunks and 12 output beats, costed at
+* Each vector has a 96-byte record (6 chunks and 12 output beats, charged
   16 cycles), and the output is the bottleneck. 500 cycles after the last
   stretch, every grant still came in the cycle after a release that brought
   the backlog down to exactly 96 cycles, with five records ahead. The bound
-  was about 74 cycles then.
+  was about 75 cycles then.
 * The chunk queue of ``jsd_sif_out`` stayed full, so the reorder buffer
   released an entry only as fast as the queue gave up chunks, one per two
   output beats. Releases came 15 to 17 cycles apart within a job, and 19
@@ -393,12 +393,14 @@ scenario of the same traffic (``SCENARIO=5``, and ``OUT_BYTES=8`` for the
 stream build) with a model of the stream data mover's queue, buffer and
 slice. With the old admission it fails on 12 vectors, 97 cycles against 96,
 and with the new one its worst vector takes 94 cycles.
+
 Charging end markers in the mm build as well cost one of the 48 vectors in
 flight that ``top_result_bus_8x8`` and ``top_result_bus_hold_b`` require,
-since 48 records of 12 cycles fill the 576 cycles of budget 128 exactly. A run of more than three end
-markers between two records (several bad jobs, or jobs killed before any of
-their vectors, in a row) is charged in full in the bound only, and no test
-covers such a run while the output is held.
+since 48 records of 12 cycles fill the 576 cycles of budget 128 exactly.
+A run of more than three end markers between two records (several bad
+jobs, or jobs killed before any of their vectors, in a row) is charged in
+full in the bound only, and no test covers such a run while the output is
+held.
 
 The 41-cycle allowance is a contract: an engine delivers the last result
 beat of a vector, and the reorder buffer takes it, within 4 x budget + 41
