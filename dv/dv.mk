@@ -361,10 +361,12 @@ endef
 $(foreach j,$(FORMAL_JOBS) $(FORMAL_OPEN),$(eval $(call formal_job,$(j))))
 
 # The same checkers bound into unit testbenches
-DV_FORMAL_ENG_BIND := dv/formal/jsd_pen_check.sv dv/formal/jsd_llr_check.sv \
-	dv/formal/jsd_eng_check.sv dv/formal/jsd_eng_flow.sv dv/formal/jsd_pen_bind.sv \
-	dv/formal/jsd_llr_bind.sv dv/formal/jsd_eng_bind.sv dv/formal/jsd_eng_flow_unit_bind.sv
 DV_FORMAL_ENG_FLOW_BIND := dv/formal/jsd_eng_flow.sv dv/formal/jsd_eng_flow_bind.sv
+# The engine unit test checks progress at the bound proved for small vectors,
+# 4 x budget + 32, and the other tests at the dispatcher's allowance.
+DV_FORMAL_ENG_BIND := dv/formal/jsd_pen_check.sv dv/formal/jsd_llr_check.sv \
+	dv/formal/jsd_eng_check.sv dv/formal/jsd_pen_bind.sv dv/formal/jsd_llr_bind.sv \
+	dv/formal/jsd_eng_bind.sv -DJSD_ENG_FLOW_SLACK=32 $(DV_FORMAL_ENG_FLOW_BIND)
 # The engine progress invariants also run in every top-level test.
 DV_TB_COMMON += $(DV_FORMAL_ENG_FLOW_BIND)
 DV_FORMAL_ROB_BIND := dv/formal/jsd_rob_check.sv dv/formal/jsd_rob_bind.sv

@@ -1,7 +1,13 @@
 // Engine progress invariants in simulation, at the dispatcher's allowance.
+// The engine unit tests give the bound proved for small vectors instead, by
+// defining JSD_ENG_FLOW_SLACK to 32.
+`ifndef JSD_ENG_FLOW_SLACK
+`define JSD_ENG_FLOW_SLACK 41
+`endif
+
 bind jsd_eng jsd_eng_flow #(
   .ENGINE_ID (ENGINE_ID),
-  .SLACK     (41)
+  .SLACK     (`JSD_ENG_FLOW_SLACK)
 ) u_eng_flow (
   .*,
   .load_hit_r      (load_hit),
