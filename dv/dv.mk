@@ -320,7 +320,7 @@ dv_mutants:
 # undecided or timed-out proof. A job prints its result, its depth (as set
 # in its sby file, or full proof when unbounded) and its wall time.
 FORMAL_DIR := $(BUILD_DIR)/formal
-FORMAL_JOBS := pen:qam4 pen:bmc10_qam16 pen:bmc10_mixed llr:bmc12 rob:bmc16 disp:bmc18 \
+FORMAL_JOBS := pen:qam4 pen:bmc10_qam16 pen:bmc10_mixed llr:bmc12 rob:bmc16 rob:rows_induction disp:bmc18 \
 	disp:bmc18_two hbuf:bmc15 csr:bmc28 csr:order_induction eng:flow_k12
 # Jobs run only by name: proofs that do not fit the time of CI, and the
 # reach check of the slot proof. doc/formal.rst gives their state.
@@ -332,10 +332,16 @@ formal_task = $(word 2,$(subst :, ,$(1)))
 formal_name = $(subst :,_,$(1))
 formal_log = $(abspath $(FORMAL_DIR))/$(call formal_name,$(1)).log
 
-# Depth of task $(2) in dv/formal/jsd_$(1).sby
-formal_depth = $(shell awk -v task="$(2):" '($$1 == task && $$2 == "depth") { depth = $$3 } \
-	($$1 == "depth") { depth = $$2 } END { print (depth == "" ? "full proof" : "depth " depth) }' \
-	dv/formal/jsd_$(1).sby)
+# Depth of task $(2) in dv/formal/jsd_$(1).sby, whose lines may also be
+# given under a tag of the task. A task in prove mode is a full proof, and
+# its depth is then the length of its induction.
+formal_depth = $(shell awk -v task="$(2)" '/^\[/ { section = $$0 } \
+	(section == "[tasks]" && $$1 == task) { for (i = 1; i <= NF; i++) label[$$i ":"] = 1 } \
+	(section == "[options]" && (($$1 in label) || NF == 2)) { key = NF == 2 ? $$1 : $$2; \
+	value = NF == 2 ? $$2 : $$3; if (key == "depth") depth = value; if (key == "mode") mode = value } \
+	(section == "[engines]" && (($$1 in label) || $$1 !~ /:$$/)) { engine = engine " " $$0 } \
+	END { if (mode == "prove") print (depth == "" || engine !~ /smtbmc/ ? "full proof" : \
+	"full proof, induction length " depth); else print "depth " depth }' dv/formal/jsd_$(1).sby)
 
 .PHONY: dv_formal $(addprefix formal_,$(subst :,_,$(FORMAL_JOBS) $(FORMAL_OPEN)))
 dv_formal: $(addprefix formal_,$(subst :,_,$(FORMAL_JOBS)))
@@ -369,7 +375,7 @@ DV_FORMAL_ENG_BIND := dv/formal/jsd_pen_check.sv dv/formal/jsd_llr_check.sv \
 	dv/formal/jsd_eng_bind.sv -DJSD_ENG_FLOW_SLACK=32 $(DV_FORMAL_ENG_FLOW_BIND)
 # The engine progress invariants also run in every top-level test.
 DV_TB_COMMON += $(DV_FORMAL_ENG_FLOW_BIND)
-DV_FORMAL_ROB_BIND := dv/formal/jsd_rob_check.sv dv/formal/jsd_rob_bind.sv
+DV_FORMAL_ROB_BIND := dv/formal/jsd_rob_check.sv dv/formal/jsd_rob_rows.sv dv/formal/jsd_rob_bind.sv
 DV_FORMAL_DISP_BIND := dv/formal/jsd_disp_check.sv dv/formal/jsd_disp_bind.sv
 DV_FORMAL_HBUF_BIND := dv/formal/jsd_hbuf_check.sv dv/formal/jsd_hbuf_bind.sv
 DV_FORMAL_CSR_BIND := dv/formal/jsd_csr_check.sv dv/formal/jsd_csr_ring_inv.sv dv/formal/jsd_csr_bind.sv
