@@ -84,6 +84,12 @@ rows_induction: connect -set slot_ready u_rob.u_out.slot_ready_r
 rows_induction: connect -set read_slot u_rob.u_out.read_slot_r
 rows_induction: connect -set return_valid u_rob.u_out.return_valid_r
 rows_induction: connect -set return_slot u_rob.u_out.return_slot_r
+rows_induction: connect -set return_first u_rob.u_out.return_first_r
+rows_induction: connect -set slot_meta_0 u_rob.u_out.slot_meta_r[0]
+rows_induction: connect -set slot_meta_1 u_rob.u_out.slot_meta_r[1]
+rows_induction: connect -set slot_meta_2 u_rob.u_out.slot_meta_r[2]
+rows_induction: connect -set slot_meta_3 u_rob.u_out.slot_meta_r[3]
+rows_induction: connect -set head_meta u_rob.u_out.head_meta_r
 rows_induction: connect -set slot_tail u_rob.u_out.slot_tail_r
 rows_induction: connect -set slot_count u_rob.u_out.slot_count_r
 rows_induction: connect -set out_valid u_rob.u_out.out_valid_r

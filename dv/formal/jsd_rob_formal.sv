@@ -203,6 +203,12 @@ module jsd_rob_formal
   logic [3:0]                         slot_ready;
   logic [1:0]                         read_slot;
   logic                               return_valid;
+  logic                               return_first;
+  jsd_rob_pkg::jsd_rob_out_meta_t     slot_meta_0;
+  jsd_rob_pkg::jsd_rob_out_meta_t     slot_meta_1;
+  jsd_rob_pkg::jsd_rob_out_meta_t     slot_meta_2;
+  jsd_rob_pkg::jsd_rob_out_meta_t     slot_meta_3;
+  jsd_rob_pkg::jsd_rob_out_meta_t     head_meta;
   logic [1:0]                         return_slot;
   logic [1:0]                         slot_tail;
   logic [2:0]                         slot_count;
@@ -254,6 +260,14 @@ module jsd_rob_formal
     .slot_ready_r      (slot_ready),
     .read_slot_r       (read_slot),
     .return_valid_r    (return_valid),
+    .return_first_r    (return_first),
+    .slot_vector       ({slot_info_3[30:29] == 2'd0, slot_info_2[30:29] == 2'd0,
+                         slot_info_1[30:29] == 2'd0, slot_info_0[30:29] == 2'd0}),
+    .slot_hard         ({slot_meta_3.out_hard, slot_meta_2.out_hard, slot_meta_1.out_hard,
+                         slot_meta_0.out_hard}),
+    .slot_nt           ({slot_meta_3.nt, slot_meta_2.nt, slot_meta_1.nt, slot_meta_0.nt}),
+    .head_hard         (head_meta.out_hard),
+    .head_nt           (head_meta.nt),
     .return_slot_r     (return_slot),
     .slot_tail_r       (slot_tail),
     .slot_count_r      (slot_count),

@@ -45,6 +45,12 @@ module jsd_rob_rows
   input logic [3:0]                  slot_ready_r,
   input logic [1:0]                  read_slot_r,
   input logic                        return_valid_r,
+  input logic                        return_first_r,
+  input logic [3:0]                  slot_vector,     // slot holds a live vector
+  input logic [3:0]                  slot_hard,       // output mode and Nt of each slot
+  input logic [3:0][NT_W-1:0]        slot_nt,
+  input logic                        head_hard,       // copy of the head slot's
+  input logic [NT_W-1:0]             head_nt,
   input logic [1:0]                  return_slot_r,
   input logic [1:0]                  slot_tail_r,
   input logic [2:0]                  slot_count_r,
@@ -320,6 +326,13 @@ module jsd_rob_rows
                        && (!return_valid_r || (slot_count_r != '0
                                                && return_slot_r == slot_tail_r - 2'd1
                                                && !slot_ready_r[return_slot_r]))));
+
+  // The head slot's parameters are kept in a register of their own, which
+  // holds those of the head vector once its first row has come back.
+  a_rob_head_params :
+  assert property (@(posedge i_clk) !i_rst_n || slot_count_r == '0 || !slot_vector[slot_head_r]
+                   || (return_valid_r && return_first_r && return_slot_r == slot_head_r)
+                   || (head_hard == slot_hard[slot_head_r] && head_nt == slot_nt[slot_head_r]));
 
   for (genvar i = 0; i < 4; i++) begin : g_slot
     a_rob_slot_tag :
