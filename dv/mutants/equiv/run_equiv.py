@@ -48,11 +48,11 @@ TIME_LIMIT = 300  # seconds for each SymbiYosys task
 CASES = {
     "M00": ("jsd_disp_adm", [], "equivalent"),  # unmutated copy, checks the miter itself
     "M02": ("jsd_disp_adm", [], "different"),
-    "M10": ("jsd_rob_scale", ["ENGINES=2"], "different"),  # at its own ports, not at jsd_rob's
+    "M10-scale": ("jsd_rob_scale", ["ENGINES=2"], "different"),  # at its own ports, not at jsd_rob's
     "M21": ("jsd_disp", [], "different"),  # o_trc_disp_sc while o_trc_disp_valid is low
 }
 # Row of mutants.tsv whose file the unmutated M00 copies
-CASE_ROWS = {"M00": "M02"}
+CASE_ROWS = {"M00": "M02", "M10-scale": "M10"}
 
 # PAIRING INVARIANTS
 # For an equivalence candidate the proof task also asserts that every flop
@@ -115,6 +115,60 @@ FORWARD_ONLY = ("$not $pos $neg $and $or $xor $xnor $reduce_and $reduce_or $redu
                 "$eqx $nex $ge $gt $add $sub $mul $div $mod $divfloor $modfloor $pow $logic_not "
                 "$logic_and $logic_or $mux $pmux $bmux $demux $bwmux $bweqx").split()
 STRUCT_TIME_LIMIT = 1800  # seconds for the whole Yosys run
+
+# PROOFS UNDER AN INVARIANT
+# id: (row of mutants.tsv, unit, miter module in this folder, formal job whose
+# harness and invariants the miter reuses). The miter runs the design inside
+# that harness, takes the harness's proved assertions as assumptions, and
+# asserts every register of the mutant equal to its namesake in the design,
+# except the registers of MASKED, which the miter compares under a mask.
+INVARIANT = {
+    # the extra index slot of a hard row is at its Nt, which the release never emits
+    "M10": ("M10", "jsd_rob", "jsd_rob_m10_miter", "rob:rows_induction"),
+    # flow check: with the masks one field off, the base case must fail
+    "M10-shifted": ("M10", "jsd_rob", "jsd_rob_m10_miter", "rob:rows_induction"),
+}
+INVARIANT_PARAMS = {"M10-shifted": ["FIELD_SHIFT=1"]}
+INVARIANT_EXPECT = {"M10-shifted": "different"}
+MASKED = {
+    "M10": ["u_scale.s4_hard_row_r", "u_scale.s5_hard_row_r", "u_scale.s6_hard_row_r",
+            "u_scale.row_data_r"] + [f"u_out.slot_rows_r[{k}]" for k in range(4)],
+}
+# Signals of both units that the miter reads, driven after flattening
+ROB_RAM_PINS = ["prep_valid", "prep_tag", "prep_scale", "prep_out", "scale_meta_rd_en",
+                "scale_meta_rd_tag", "out_meta_rd_en", "out_meta_rd_tag", "wr_valid", "wr_addr",
+                "rd_en", "rd_addr"]
+MITER_NETS = {
+    "M10": [("gold_s3_meta", "u_gold.u_rob.u_scale.s3_meta_r"),
+            ("gold_s6_hard", "u_gold.u_rob.u_scale.s6_hard_r"),
+            ("gold_s4_row", "u_gold.u_rob.u_scale.s4_hard_row_r"),
+            ("gold_s5_row", "u_gold.u_rob.u_scale.s5_hard_row_r"),
+            ("gold_s6_row", "u_gold.u_rob.u_scale.s6_hard_row_r"),
+            ("gold_row_data", "u_gold.u_rob.u_scale.row_data_r"),
+            ("gold_rd_data", "u_gold.u_rob.rd_data"),
+            ("mut_s4_row", "u_mut.u_scale.s4_hard_row_r"),
+            ("mut_s5_row", "u_mut.u_scale.s5_hard_row_r"),
+            ("mut_s6_row", "u_mut.u_scale.s6_hard_row_r"),
+            ("mut_row_data", "u_mut.u_scale.row_data_r"),
+            ("u_mut.rd_data", "mut_rd_data"),
+            ("u_mut.scale_meta", "u_gold.u_rob.scale_meta"),
+            ("u_mut.out_meta", "u_gold.u_rob.out_meta"),
+            ("gold_alloc_ready", "u_gold.u_rob.o_alloc_ready"),
+            ("gold_alloc_tag", "u_gold.u_rob.o_alloc_tag"),
+            ("gold_res_ready", "u_gold.u_rob.o_res_ready"),
+            ("gold_chunk_valid", "u_gold.u_rob.o_chunk_valid"),
+            ("gold_chunk", "u_gold.u_rob.o_chunk"),
+            ("gold_rel_valid", "u_gold.u_rob.o_rel_valid"),
+            ("gold_rel_tag", "u_gold.u_rob.o_rel_tag"),
+            ("gold_rel_job", "u_gold.u_rob.o_rel_job"),
+            ("gold_rel_sc", "u_gold.u_rob.o_rel_sc")]
+    + [(f"{side}_slot_rows_{k}", f"{unit}.u_out.slot_rows_r[{k}]")
+       for k in range(4) for side, unit in (("gold", "u_gold.u_rob"), ("mut", "u_mut"))]
+    + [(f"{side}_{pin}", f"{unit}.{pin}") for pin in ROB_RAM_PINS
+       for side, unit in (("gold", "u_gold.u_rob"), ("mut", "u_mut"))],
+}
+INVARIANT_DEPTH = 3
+INVARIANT_TIME_LIMIT = 1800
 
 SOURCE_ROOT = ROOT  # RTL tree, changed by --tree
 
@@ -572,6 +626,177 @@ def check_structural(identity, rows):
             f"{left} of {proved + left} pairs unproved, {seconds} s, see {where}", expect)
 
 
+def formal_job(job):
+    """Files and harness lines of a job of dv/formal, from its sby file."""
+    name, task = job.split(":")
+    sby = ROOT / "dv" / "formal" / f"jsd_{name}.sby"
+    text = sby.read_text()
+    files = [line.strip() for line in text[text.index("[files]") + 7:].splitlines() if line.strip()]
+    prefix = f"{task}: "
+    script = [line[len(prefix):] for line in text.splitlines() if line.startswith(prefix)]
+    return sby.parent, files, script
+
+
+def check_invariant(identity, rows):
+    """Equivalence in the harness of a proved invariant, for rows of INVARIANT.
+
+    Both units are read with their RAMs as black boxes. The design sits in the
+    harness of the formal job, and that harness's assertions, proved by the
+    job, become assumptions. Every register of the mutant is asserted equal
+    to its namesake and assumed equal in the initial state; the registers of
+    MASKED are compared by the miter's own assertions instead. SymbiYosys
+    proves all of them by k-induction.
+    """
+    row_id, module, miter, job = INVARIANT[identity]
+    expect = INVARIANT_EXPECT.get(identity, "equivalent")
+    dest = WORK / identity
+    if dest.exists():
+        shutil.rmtree(dest)
+    dest.mkdir(parents=True)
+    try:
+        mutant = make_mutant(rows[row_id], module, dest)
+    except RuntimeError as error:
+        return "error", str(error), expect
+    folder, files, script = formal_job(job)
+    sources = [str((folder / f).resolve()) for f in files]
+    rtl = [f for f in sources if "/rtl/" in f]
+    if SOURCE_ROOT != ROOT:
+        rtl = [str(SOURCE_ROOT / Path(f).relative_to(ROOT)) for f in rtl]
+    harness = [f for f in sources if "/rtl/" not in f and not f.endswith("_check.sv")]
+    reads = [line for line in script if line.startswith("read_slang")]
+    connects = [line.split() for line in script if line.startswith("connect -set")]
+    if len(reads) != 2 or not connects:
+        return "error", f"no harness found in the job {job}", expect
+    harness_defines = [w for i, w in enumerate(reads[1].split()) if w == "-D"
+                       or (i > 0 and reads[1].split()[i - 1] == "-D")]
+    lines = [
+        "read_slang --ignore-assertions --ignore-timing --no-synthesis-define "
+        "--blackboxed-module jsd_ram_2p " + " ".join(rtl + [str(f) for f in mutant])
+        + f" --top {module} --top {module}{MUTANT_SUFFIX} -G ENGINES=2",
+        "read_slang " + " ".join(harness_defines) + " "
+        + " ".join([f for f in rtl if f.endswith("_pkg.sv")] + harness
+                   + [str(Path(__file__).parent / f"{miter}.sv")]) + f" --top {miter}"
+        + "".join(f" -G {p}" for p in INVARIANT_PARAMS.get(identity, [])),
+        f"hierarchy -top {miter}",
+        "proc",
+        "flatten",
+        # The harness's assertions were proved by its own job.
+        f"chformal -assert2assume {miter}/u_gold.*",
+        "memory_map",
+    ]
+    lines += [f"connect -set u_gold.{a} u_gold.{b}" for _, _, a, b in connects]
+    lines += [f"connect -set {a} {b}" for a, b in MITER_NETS[row_id]]
+    # The RAM outputs are cut only now, so that the mutant's read data is
+    # taken from the design's and not from a free value of its own.
+    lines += ["cutpoint -blackbox", f"prep -top {miter}", "opt -full", "techmap t:$shiftx", "opt -fast",
+              "setundef -anyseq", f"write_rtlil {dest / 'model.il'}",
+              f"write_json {dest / 'model.json'}", ""]
+    (dest / "model.ys").write_text("\n".join(lines))
+    start = time.monotonic()
+    result = subprocess.run(["yosys", "-q", "-l", str(dest / "model.log"), "-s",
+                             str(dest / "model.ys")], capture_output=True, text=True)
+    if result.returncode != 0:
+        return "error", f"the miter did not build, see {(dest / 'model.log').relative_to(ROOT)}", expect
+    design = json.loads((dest / "model.json").read_text())["modules"][miter]
+    try:
+        asserted = pair_registers(dest, design, MASKED[row_id], miter)
+    except RuntimeError as error:
+        return "error", f"{identity}: {error}", expect
+    (dest / "miter.sby").write_text(f"""[options]
+mode prove
+depth {INVARIANT_DEPTH}
+timeout {INVARIANT_TIME_LIMIT}
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_rtlil pairs.il
+prep -top {miter}
+
+[files]
+pairs.il
+""")
+    subprocess.run(["sby", "-f", "miter.sby"], cwd=dest, capture_output=True, text=True)
+    status = dest / "miter" / "status"
+    verdict = status.read_text().split()[0] if status.exists() else "ERROR"
+    seconds = round(time.monotonic() - start)
+    where = (dest / "miter").relative_to(ROOT)
+    if verdict == "PASS":
+        return ("equivalent", f"{asserted} registers paired and the masked rows, by k-induction "
+                f"to depth {INVARIANT_DEPTH} under {job}, {seconds} s", expect)
+    return ("undecided" if verdict in ("UNKNOWN", "TIMEOUT", "ERROR") else "different",
+            f"k-induction {verdict}, {seconds} s, see {where}", expect)
+
+
+def pair_registers(dest, design, masked, top):
+    """Assert each register of the mutant equal to the design's, and tie their start.
+
+    Returns the number of registers asserted. The registers of masked are only
+    tied at the start.
+    """
+    flop_bits = set()
+    for cell in design["cells"].values():
+        if "dff" in cell["type"] or "dlatch" in cell["type"]:
+            flop_bits.update(b for b in cell["connections"].get("Q", []) if isinstance(b, int))
+    names = design["netnames"]
+    gold, gate = "u_gold.u_rob.", "u_mut."
+    cells = ["  wire $pair_init", "  cell $initstate $pair_initstate", "    connect \\Y $pair_init",
+             "  end"]
+    # Other names of a masked register (a port that carries it) are masked too.
+    masked_bits = set()
+    for register in masked:
+        for side in (gold, gate):
+            if side + register in names:
+                masked_bits.update(b for b in names[side + register]["bits"] if isinstance(b, int))
+    asserted = 0
+    index = 0
+    for name, net in sorted(names.items()):
+        if not name.startswith(gold) or net.get("hide_name"):
+            continue
+        base = name[len(gold):]
+        twin = names.get(gate + base)
+        if twin is None or len(twin["bits"]) != len(net["bits"]):
+            continue
+        # The optimizer may have made a bit of a register constant in one
+        # unit only, and it leaves bits that nothing reads undriven. A bit is
+        # compared when it is a flop or a constant in each unit, and a flop
+        # in at least one.
+        def plain(bit):
+            return bit in flop_bits or isinstance(bit, str)
+
+        kept = [i for i, (a, b) in enumerate(zip(net["bits"], twin["bits"]))
+                if plain(a) and plain(b) and (a in flop_bits or b in flop_bits)]
+        if base not in masked:
+            kept = [i for i in kept
+                    if net["bits"][i] not in masked_bits and twin["bits"][i] not in masked_bits]
+        if not kept:
+            continue
+        width = len(kept)
+        side_a = "{ " + " ".join(f"\\{name} [{i}]" for i in reversed(kept)) + " }"
+        side_b = "{ " + " ".join(f"\\{gate + base} [{i}]" for i in reversed(kept)) + " }"
+        cells += [f"  wire $pair_eq_{index}", f"  cell $eq $pair_cmp_{index}",
+                  "    parameter \\A_SIGNED 0", "    parameter \\B_SIGNED 0",
+                  f"    parameter \\A_WIDTH {width}", f"    parameter \\B_WIDTH {width}",
+                  "    parameter \\Y_WIDTH 1", f"    connect \\A {side_a}",
+                  f"    connect \\B {side_b}", f"    connect \\Y $pair_eq_{index}", "  end",
+                  f"  cell $assume $pair_start_{index}", f"    connect \\A $pair_eq_{index}",
+                  "    connect \\EN $pair_init", "  end"]
+        if base not in masked:
+            cells += [f"  cell $assert $pair_check_{index}", f"    connect \\A $pair_eq_{index}",
+                      "    connect \\EN 1'1", "  end"]
+            asserted += 1
+        index += 1
+    text = (dest / "model.il").read_text()
+    start = text.index(f"module \\{top}")
+    end = text.index("\nend", start)
+    (dest / "pairs.il").write_text(text[:end] + "\n" + "\n".join(cells) + text[end:])
+    missing = [m for m in masked if gold + m not in names or gate + m not in names]
+    if missing:
+        raise RuntimeError(f"masked registers not found: {', '.join(missing)}")
+    return asserted
+
+
 def main():
     global SOURCE_ROOT
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
@@ -586,8 +811,8 @@ def main():
             print(f"{tool} is not installed, so no mutant can be checked")
             return 1
     rows = read_rows()
-    chosen = args.ids.split(",") if args.ids else list(CASES) + list(STRUCTURAL)
-    unknown = [i for i in chosen if i not in CASES and i not in STRUCTURAL]
+    chosen = args.ids.split(",") if args.ids else list(CASES) + list(STRUCTURAL) + list(INVARIANT)
+    unknown = [i for i in chosen if i not in CASES and i not in STRUCTURAL and i not in INVARIANT]
     if unknown:
         print(f"unknown ids: {', '.join(unknown)}")
         return 1
@@ -595,13 +820,15 @@ def main():
     passed = failed = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs or len(chosen)) as pool:
         outcomes = list(pool.map(
-            lambda identity: (check_structural if identity in STRUCTURAL else check)(identity, rows),
+            lambda identity: (check_structural if identity in STRUCTURAL
+                              else check_invariant if identity in INVARIANT else check)(identity, rows),
             chosen))
     for identity, (verdict, detail, expect) in zip(chosen, outcomes):
         ok = verdict == expect
         passed += ok
         failed += not ok
-        unit = STRUCTURAL[identity][1] if identity in STRUCTURAL else CASES[identity][0]
+        unit = (STRUCTURAL[identity][1] if identity in STRUCTURAL
+                else INVARIANT[identity][1] if identity in INVARIANT else CASES[identity][0])
         print(f"{identity} {unit:14} {verdict:11} expected {expect:11} ({detail})", flush=True)
     print(f"{passed} passed, {failed} failed")
     return 0 if failed == 0 else 1
