@@ -18,7 +18,7 @@ accepts and which run as concurrent assertions in simulation. A bind file
 (``dv/formal/jsd_<unit>_bind.sv``) places the same checker, at full size,
 inside every instance of the unit in a unit testbench.
 
-The checkers read only the ports of their unit, with two exceptions. The
+The checkers read only the ports of their unit, with three exceptions. The
 slot checker also reads the reference counter of ``jsd_hbuf`` (``busy_r``,
 ``refs_r``, ``rq_pop`` and ``rq``), which the proof script brings out as
 ports with ``expose`` and the bind file connects by name. The engine
@@ -27,7 +27,10 @@ progress checker (``jsd_eng_flow``) reads the context state of
 Engine progress). The proof script brings out the signals of ``jsd_eng``
 with ``expose`` and joins those of ``jsd_eng_out`` and ``jsd_eng_res`` to
 the harness with ``connect`` after flattening, and the bind file names
-them hierarchically.
+them hierarchically. The row checker of the reorder buffer
+(``jsd_rob_rows``) reads the entry state, the parameter stages and the
+scaling stages of ``jsd_rob`` and the slot state of ``jsd_rob_out`` in the
+same way (see Reorder buffer rows).
 
 Running
 -------
@@ -37,8 +40,9 @@ jobs in parallel (all cores by default) and is part of CI, ahead of the
 test run. It runs every job of the results table and fails if any proof
 fails, is left undecided, runs past the time limit of its sby file or stops
 with an error. Each job prints one line with its result, its depth (the
-depth set in its sby file, or ``full proof`` for an unbounded proof) and
-its wall time in seconds, as in ``formal csr:bmc28: PASS, depth 28, ...``. A
+depth set in its sby file, or ``full proof`` for a job in prove mode, with
+the length of its induction where it is a k-induction) and its wall time
+in seconds, as in ``formal csr:bmc28: PASS, depth 28, ...``. A
 single job runs as ``make formal_<file>_<task>`` (for example
 ``make formal_pen_qam16``), with its log in ``build/formal/<file>_<task>.log``
 and the sby work folder beside it.
@@ -46,7 +50,7 @@ and the sby work folder beside it.
 Sizes
 -----
 
-The proofs run at Nt up to 2 with 4- and 16-QAM, as the requirements ask.
+The proofs run at Nt up to 2 with 4- and 16-QAM.
 
 * ``jsd_pen`` and ``jsd_llr`` take the QAM code of each level as an input,
   so the harness constrains the code (1 for 4-QAM, 2 for 16-QAM) and drives
@@ -110,6 +114,28 @@ assertion                            unit     property
 ``a_rob_one_release``                rob      at most one release per cycle
 ``a_rob_result_open``                rob      results arrive only for entries that wait for them
                                               (environment check in simulation)
+``a_rob_row_params``                 rob      when the release takes the parameters of a live entry,
+                                              row 0 of the entry was written since its allocation,
+                                              with the output mode and Nt of those parameters
+``a_rob_row_written``                rob      row 0 of every complete live entry was written since
+                                              its allocation, with its output mode and Nt
+``a_rob_hard_row_zero``              rob      a hard row is written only to row 0 of its entry
+``a_rob_write_aligned``              rob      every row write and completion is of the oldest result
+                                              in the scaling stages, within the rows of its entry
+``a_rob_stage_open``                 rob      a result in the scaling stages belongs to an incomplete
+                                              entry whose parameters are written, and carries them
+``a_rob_head_params``                rob      the release's copy of the head slot's parameters holds
+                                              the output mode and Nt of the head vector once its
+                                              first row is back
+``a_rob_entry_window``               rob      the valid entries are exactly the ``count_r`` entries
+                                              from ``head_r`` on
+``a_rob_free_head``                  rob      an entry is freed only at ``head_r``, and the release
+                                              slots and read pointer hold the entries from there on,
+                                              in order (with ``a_rob_read_ptr``, ``a_rob_slot_tag``,
+                                              ``a_rob_out_head``, ``a_rob_read_done``,
+                                              ``a_rob_slot_filling``)
+``a_rob_scale_params``,              rob      a parameter read returns the output mode and Nt last
+``a_rob_out_params``                          written for its entry (assumption in the proof)
 ``a_disp_alloc_in_order``            disp     entries are allocated in the order the records arrived
 ``a_disp_grant_in_order``            disp     live vectors are granted (first load beat) in allocation
                                               order
@@ -178,7 +204,12 @@ assertion                            unit     property
 
 Every assertion above but ``a_eng_formal_sizes`` also runs in simulation
 under the same name, in the checker that the bind files place in the unit
-(see Simulation).
+(see Simulation). The row checker holds a few more that only support the
+induction (``a_rob_stage_aligned``, ``a_rob_read_open``,
+``a_rob_prep_open``, ``a_rob_prep_distinct``, ``a_rob_meta_known``,
+``a_rob_param_copy``), and the proof harness adds environment invariants
+(``a_rob_env_*``) that tie its own state to the entries and run in the
+proof only.
 
 Ring invariants
 ~~~~~~~~~~~~~~~
@@ -260,7 +291,8 @@ Results
 -------
 
 Jobs marked full are unbounded proofs, by ``abc pdr`` or, for
-``csr_order_induction`` and ``eng_flow_k12``, by k-induction. Bounded jobs use
+``csr_order_induction``, ``eng_flow_k12`` and ``rob_rows_induction``, by
+k-induction. Bounded jobs use
 ``abc bmc3`` and carry their depth in the task name. With ``smtbmc`` and
 yices the reorder buffer and dispatch runs stalled near step 10.
 
@@ -278,6 +310,7 @@ job (``make formal_<job>``)               unit          engine    depth    resul
 ``pen_bmc10_mixed``                       ``jsd_pen``   bmc3      10       pass          about 2 min
 ``llr_bmc12``                             ``jsd_llr``   bmc3      12       pass          72 s
 ``rob_bmc16``                             ``jsd_rob``   bmc3      16       pass          about 4 min
+``rob_rows_induction``                    ``jsd_rob``   smtbmc    full     pass          see below
 ``disp_bmc18``                            ``jsd_disp``  bmc3      18       pass          168 s
 ``disp_bmc18_two``                        ``jsd_disp``  bmc3      18       pass          128 s
 ``hbuf_bmc15``                            ``jsd_hbuf``  bmc3      15       pass          about 3 min
@@ -319,8 +352,8 @@ because no run on an idle machine was made. A later run of
 ``make formal JOBS=2``, with ``csr_order_induction`` added, passed every job
 in 58 minutes of wall time, while the machine ran at a load of 45 to 80.
 Its jobs took 288 s (``csr_order_induction``) to 1,114 s
-(``pen_bmc10_qam16``) of wall time each. These runs predate ``eng_flow_k12``, and no run of
-the whole target has been made with it.
+(``pen_bmc10_qam16``) of wall time each. These runs predate
+``eng_flow_k12``, and no run of the whole target has been made with it.
 
 The bounded depths are short against the sizes of the units, so we rely on
 the simulation mirrors for the deep states:
@@ -349,8 +382,7 @@ the simulation mirrors for the deep states:
   prove the same properties without a bound, with the ring invariants
   above. ``csr_order`` and ``csr_status`` state them without the
   invariants, and neither closed under ``abc pdr``. ``csr_bmc28`` and
-  ``sva_csr`` were also run on the retimed register block of ``main``
-  (before this branch was merged) and passed.
+  ``sva_csr`` were also run on the retimed register block and passed.
 
 The full proofs of the radius (``llr_qam4``, ``llr_qam16``, ``llr_mixed``,
 with leaf metrics and clips below 32 to help the engine) have not closed.
@@ -411,8 +443,8 @@ while the vector is searched, and ``a_eng_progress`` by 4 x budget + 32
 everywhere. Age plus time left never grows from one cycle to the next,
 and the state invariants of the table of properties make both bounds
 inductive. The age grows in every counted cycle, so a vector that has not
-left after 4 x budget + 32 counted cycles breaks ``a_eng_progress``. At Nt up to 2
-every result is one beat, so a vector entering the queue has at most 14
+left after 4 x budget + 32 counted cycles breaks ``a_eng_progress``. At Nt
+up to 2 every result is one beat, so a vector entering the queue has at most 14
 cycles left (2 in the buffer and 3 for each of three results ahead and
 its own), which gives 4 x budget + 23 at most.
 
@@ -433,6 +465,44 @@ The engine before this proof had a bounded job of depth 46 on the whole
 engine and two on the cut engine, none of which finished (the depth-46
 job on the cut engine passed 11 steps in 599 s). They are removed.
 
+Reorder buffer rows
+~~~~~~~~~~~~~~~~~~~
+
+``rob_rows_induction`` proves without a bound that the reorder buffer
+releases every live entry with the parameters that wrote its row 0. The
+result rows of an entry are written by the scaling lanes of
+``jsd_rob_scale``, which read the entry's parameters for every beat, and
+are read by ``jsd_rob_out``, which reads the same parameters again from a
+RAM of its own. A hard row sits in row 0 of its entry and holds the index
+of each stream below the entry's Nt. The release emits the index
+halfwords of the streams below the Nt it reads, so any field of a hard row
+at or above the entry's Nt is never emitted as long as both reads return
+the same output mode and Nt.
+
+The checker ``jsd_rob_rows`` keeps, for every entry, the output mode and
+Nt last written by the parameter stages and the mode and Nt that last
+wrote row 0, the latter taken from the parameter read of the scaling
+stages and carried along with them. ``a_rob_row_params`` compares the two
+when the release reads the parameters of a live entry. The proof needs
+the entry window, the release order, the scaling and parameter stages and
+the head slot's parameter copy as invariants of their own, all of which
+are in the table of properties.
+
+The proof reads the three RAMs of ``jsd_rob`` (row store and both
+parameter RAMs) as black boxes whose read data is free. The harness takes
+``a_rob_scale_params`` and ``a_rob_out_params`` as assumptions, so a
+parameter read returns the mode and Nt last written for its entry and
+every other bit is free. In simulation the same two properties are
+assertions and check the RAMs. The environment is the one of
+``rob_bmc16`` (two engines, one-beat results for Nt up to 2), and the
+harness adds invariants that tie its allocation ages and waiting flags to
+the entries.
+
+``make formal_rob_rows_induction`` passed in 71 s of wall time, a
+k-induction of length 4 (smtbmc with bitwuzla). With yices the induction
+step at lengths 4 and 10 had not closed after 10 minutes and was stopped.
+The invariant proves M10 equivalent (see the mutant equivalence notes).
+
 Simulation
 ----------
 
@@ -447,7 +517,7 @@ test          testbench                    checkers
 ``sva_eng``   engine unit testbench        ``jsd_pen_check``, ``jsd_llr_check``,
                                            ``jsd_eng_check``, ``jsd_eng_flow``
                                            at 4 x budget + 32
-``sva_rob``   reorder buffer testbench     ``jsd_rob_check``
+``sva_rob``   reorder buffer testbench     ``jsd_rob_check``, ``jsd_rob_rows``
 ``sva_disp``  dispatch testbench, two      ``jsd_disp_check``
               contexts in use
 ``sva_hbuf``  channel store testbench,     ``jsd_hbuf_check``
@@ -456,16 +526,25 @@ test          testbench                    checkers
                                            ``jsd_csr_ring_inv``
 ============  ===========================  ==================================
 
-``jsd_eng_flow`` also runs in every engine of every top-level test of both
-builds and in ``unit_disp_drain``, at the dispatcher's allowance of
-4 x budget + 41 cycles (see the microarchitecture notes, section
-Admission). Every top-level test of ``dv/tests/mm.list`` and
-``dv/tests/stream.list`` was run with it in the default simulator and
-passed, but for the three that are listed as known issues
-(``top_rate_r1_2x2``, ``top_rate_r1_2x2_steady`` and
-``stream_util_4x4_16``), which fail on their rates as before and on no
-assertion. ``unit_disp_drain`` passes with it in the default simulator and
-in Verilator.
+One bind file (``dv/formal/jsd_eng_flow_bind.sv``) places ``jsd_eng_flow``
+in every engine. Its allowance is 4 x budget + ``JSD_ENG_FLOW_SLACK``
+cycles, a define that defaults to 41, the dispatcher's allowance
+(Jungfrau-SD microarchitecture, section Admission). ``sva_eng`` defines it as 32,
+the bound proved for small vectors. The progress proof does not read the
+bind file. With the default the checker runs in every engine of every
+top-level test of ``dv/tests/mm.list`` and in ``unit_disp_drain``. The
+testbench of the stream build does not read the bind file, so the tests of
+``dv/tests/stream.list`` run without the checker.
+
+Every top-level test of ``dv/tests/mm.list`` was run with it in the default
+simulator and passed, but for the two that are listed as known issues
+(``top_rate_r1_2x2`` and ``top_rate_r1_2x2_steady``), which fail on their
+rates as before and on no assertion. ``unit_disp_drain`` passes with it in
+the default simulator and in Verilator. After the two bind files were made
+one, ``sva_eng``, ``unit_disp_drain``, ``top_util_4x4_16`` and
+``top_back_to_back`` were run again and passed. A copy of ``sva_eng`` with
+the define set to 4 failed on ``a_eng_progress``, which shows that the
+define reaches the checker.
 
 In ``sva_eng`` the progress checker sees a mix of budgets, result-bus ready
 low a quarter of the time and random load gaps, with vectors of up to two
@@ -526,10 +605,19 @@ Open points
 * The engine progress proof holds at one load beat and one result beat
   (Nt up to 2). Longer vectors and the queue of six-beat results are
   checked in simulation only.
-* The engine progress checker and the ring invariants of ``jsd_csr`` read
-  internal signals of their units by name, in the proof through
-  ``expose`` or ``connect`` and in simulation through the bind files. A
-  change of those names breaks the bind files and the proof script.
+* The row proof of ``jsd_rob`` holds at one-beat results (Nt up to 2).
+  Results of several beats, where row 0 is written by the first beat
+  before the entry completes, are checked in simulation only
+  (``sva_rob``).
+* The row proof reads the three RAMs of ``jsd_rob`` as black boxes and
+  assumes that a parameter read returns the mode and Nt last written,
+  which ``sva_rob`` checks in simulation.
+* The engine progress checker, the row checker of ``jsd_rob`` and the ring
+  invariants of ``jsd_csr`` read internal signals of their units by name,
+  in the proof through ``expose`` or ``connect`` and in simulation through
+  the bind files. A change of those names breaks the bind files and the
+  proof scripts, and the proof of M10 takes its connections from the row
+  proof's script.
 * Liveness is proved only for the engine, as the bounded progress above.
   Exactly-once release is proved as no early, duplicate or out-of-order
   release, not as eventual release.

@@ -309,7 +309,8 @@ $(eval $(call eng_unit_test,unit_eng_limit,--set limit --jitter,))
 $(eval $(call eng_unit_test,unit_eng_drain,--set drain,+ready=100 +gap=0 +grant=100 +foreign=0 +overhead_limit=39))
 
 # MUTANTS
-# The Makefile's mutants target runs this rule.
+# Every survivor fails this rule. The Makefile's mutants target runs the
+# same script with --ci, which accepts the survivors that the table records.
 .PHONY: dv_mutants
 dv_mutants:
 	$(PYTHON) -B dv/mutants/run.py --jobs $(JOBS)
@@ -323,7 +324,8 @@ FORMAL_DIR := $(BUILD_DIR)/formal
 FORMAL_JOBS := pen:qam4 pen:bmc10_qam16 pen:bmc10_mixed llr:bmc12 rob:bmc16 rob:rows_induction disp:bmc18 \
 	disp:bmc18_two hbuf:bmc15 csr:bmc28 csr:order_induction eng:flow_k12
 # Jobs run only by name: proofs that do not fit the time of CI, and the
-# reach check of the slot proof. doc/formal.rst gives their state.
+# reach check of the slot proof. The formal notes give their state
+# (Jungfrau-SD formal proofs, section Results).
 FORMAL_OPEN := pen:qam16 pen:mixed llr:qam4 llr:qam16 llr:mixed csr:order csr:status csr:status_given_order \
 	hbuf:reach
 
