@@ -11,9 +11,7 @@ include dv/dv.mk
 MACRO_MODELS := rtl/macros/jsd_macros_sim.f
 COMMON_SOURCES := $(shell grep '^rtl/common/' rtl/jsd_mm.f)
 
-# The stream build ships once its interface unit exists.
-BUILDS := mm $(if $(wildcard rtl/core/jsd_sif.sv),stream)
-SKIPPED_BUILDS := $(filter-out $(BUILDS),mm stream)
+BUILDS := mm stream
 
 # Common modules are also checked alone, in a flop and a macro size.
 COMMON_CONFIGS := \
@@ -60,8 +58,9 @@ help:
 	@echo "make coverage   line, branch and covergroup coverage of the tests in Verilator"
 	@echo "make top_llr_accuracy_full   LLR accuracy over 0 to 12 dB in 2 dB steps, 1120 vectors"
 	@echo "                per workload, in parts run JOBS at a time (outside CI)"
-	@echo "make qrd-synth, qrd-pnr, qrd-equiv   the QR synthesized with its parts kept, each part"
-	@echo "                laid out alone (PART=NAME for one), and proved by part"
+	@echo "make qrd-synth, qrd-pnr, qrd-equiv   the QR synthesized with its loader and steps kept,"
+	@echo "                each of them and the rest of the unit (top) laid out alone"
+	@echo "                (PART=NAME for one), and proved by part"
 	@echo ""
 	@echo "VARIANT=mm|stream (now $(VARIANT)), SIM=default|verilator (now $(SIM)),"
 	@echo "SEED=N for a single test rule, TESTS=NAME,... to run some tests of a list,"
@@ -70,7 +69,6 @@ help:
 
 # LINT
 lint: lint-format lint-common $(addprefix lint-,$(BUILDS))
-	@$(foreach b,$(SKIPPED_BUILDS),echo "lint $(b): not run, its interface unit is not written yet";)
 	@echo "lint: passed"
 
 # Every RTL file keeps Verible's formatting with its default settings.
@@ -95,7 +93,6 @@ lint-mm lint-stream: lint-%:
 
 # ELABORATION
 elab: elab-common $(addprefix elab-,$(BUILDS))
-	@$(foreach b,$(SKIPPED_BUILDS),echo "elab $(b): not run, its interface unit is not written yet";)
 	@echo "elab: passed"
 
 elab-common:
