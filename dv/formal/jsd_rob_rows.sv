@@ -216,12 +216,18 @@ module jsd_rob_rows
                        && (!done_valid || (last.valid && done_tag == last.tag))));
 
   // Parameters are worked out only for entries that wait for them.
+  logic [3:0]            prep_all_valid;
+  logic [3:0][ROB_W-1:0] prep_all_tag;
+
+  assign prep_all_valid = {prep_valid, prep_stage_valid};
+  assign prep_all_tag   = {prep_tag, prep_stage_tag};
+
   for (genvar k = 0; k < 4; k++) begin : g_prep
     logic             valid;
     logic [ROB_W-1:0] tag;
 
-    assign valid = k == 3 ? prep_valid : prep_stage_valid[k];
-    assign tag   = k == 3 ? prep_tag : prep_stage_tag[k];
+    assign valid = prep_all_valid[k];
+    assign tag   = prep_all_tag[k];
 
     a_rob_prep_open :
     assert property (@(posedge i_clk) !i_rst_n || !valid
