@@ -498,17 +498,20 @@ assertions and check the RAMs. The environment is the one of
 harness adds invariants that tie its allocation ages and waiting flags to
 the entries.
 
-``make formal_rob_rows_induction`` passed in 71 s of wall time, a
-k-induction of length 4 (smtbmc with bitwuzla). With yices the induction
-step at lengths 4 and 10 had not closed after 10 minutes and was stopped.
-The invariant proves M10 equivalent (see the mutant equivalence notes).
+``make formal_rob_rows_induction`` passed in 54 s of wall time, a
+k-induction of length 4 (smtbmc with bitwuzla), with the machine at a load
+of about 20 on its 8 cores. With yices the induction step at lengths 4 and
+10 had not closed after 10 minutes and was stopped. On the same tree
+``make formal_rob_bmc16`` passed in 128 s and ``make formal_eng_flow_k12``
+in 369 s of wall time. The invariant proves M10 equivalent (see the mutant
+equivalence notes).
 
 Simulation
 ----------
 
 The bind files run in five tests of ``dv/tests/mm.list``. Each reuses a
 unit testbench and adds the checkers. All five pass in the default
-simulator. ``sva_rob`` and ``sva_disp`` also pass in Verilator
+simulator. ``sva_rob`` (with the row checker) and ``sva_disp`` also pass in Verilator
 (``SIM=verilator``), and the others have not been run in Verilator.
 
 ============  ===========================  ==================================
@@ -562,6 +565,12 @@ product):
   failed on the metric, counter-hypothesis and level-radius assertions.
 * ``jsd_rob_out`` releasing an entry without waiting for its result:
   ``sva_rob`` failed on ``a_rob_release_complete``.
+* ``jsd_rob_prep`` writing Nt + 1 into the scaling parameters and Nt into
+  the release's: the reorder buffer testbench passed, because the extra
+  level has no lanes and the extra index slot of a hard row is never
+  emitted, and ``sva_rob`` failed on ``a_rob_param_copy``,
+  ``a_rob_scale_params``, ``a_rob_stage_open``, ``a_rob_row_written`` and
+  ``a_rob_row_params``.
 * ``jsd_disp`` without the mask on a context just granted: with all eight
   contexts requesting, both the dispatch testbench and ``disp_bmc18``
   passed, because the round-robin arbiter moves on to another idle context.
