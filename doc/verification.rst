@@ -544,7 +544,8 @@ the specification allows: 8x8 4096-QAM LLR output with 96-byte records (six
 16-byte write beats in the mm build, twelve 8-byte output beats in the
 stream build), one matrix per 255 subcarriers so that the input does not
 set the pace, and budgets 8 (the smallest for Nt 8), 128 and 1024 mixed in
-one doorbell. The ``hold_w``, ``hold_b``, ``hold_short`` and ``hold_long``
+one doorbell. The ``jobs`` tests run forty jobs of 16 subcarriers at budget
+8 instead, one matrix each, so that a job starts every few hundred cycles. The ``hold_w``, ``hold_b``, ``hold_short`` and ``hold_long``
 tests each have one job with 1024-QAM on its last stream, whose 94-byte
 records do not fill whole beats.
 
@@ -587,12 +588,14 @@ test                                output held (cycles of each period     vecto
 ``top_result_bus_hold_max``         responses: 16,384 once, from the       606
                                     64th dispatch
 ``top_result_bus_hold_gap``         write readies: 128 of 256 x 100        885
+``top_result_bus_hold_jobs``        write readies: 128 of 256 x 60         640
 ``stream_result_bus_hold_short``    12 of 16 x 800, 8 of 32 x 300,         504
                                     48 of 64 x 150
 ``stream_result_bus_hold_long``     128 of 256 x 70, 768 of 1024 x 16,     847
                                     3072 of 4096 x 3
 ``stream_result_bus_hold_max``      16,384 once, from the 64th dispatch    606
 ``stream_result_bus_hold_gap``      128 of 256 x 100                       885
+``stream_result_bus_hold_jobs``     128 of 256 x 60                        640
 ==================================  =====================================  =======
 
 Results, each from ``make test TESTS=<test>`` or ``make test VARIANT=stream
@@ -608,10 +611,12 @@ test                                seed    cycles   checked  worst, budget 8  r
 ``top_result_bus_hold_b``           91      26,632   420      78               pass
 ``top_result_bus_hold_max``         92      24,694   496      75               pass
 ``top_result_bus_hold_gap``         82      19,900   144      79               pass
+``top_result_bus_hold_jobs``        96      13,537   118      79               pass
 ``stream_result_bus_hold_short``    93      30,510   0        none             pass
 ``stream_result_bus_hold_long``     94      43,386   333      96               pass
 ``stream_result_bus_hold_max``      95      27,456   539      95               pass
 ``stream_result_bus_hold_gap``      82      29,980   282      98               known
+``stream_result_bus_hold_jobs``     96      19,351   218      98               known
 ==================================  ======  =======  =======  ===============  ======
 
 What they showed:
@@ -619,28 +624,36 @@ What they showed:
 * No test deadlocked. After a stall of 16,384 cycles with as many vectors
   in flight as the block admitted (48 in the mm build, with all 16 write
   bursts waiting for their responses, and 35 in the stream build), both
-  builds drained and every job retired with its own status. Vectors held through the stall left up to
-  15,938 cycles (mm) and 16,431 cycles (stream) after their dispatch, which
-  the specification allows.
+  builds drained and every job retired with its own status. Vectors held
+  through the stall left up to 15,938 cycles (mm) and 16,431 cycles
+  (stream) after their dispatch, which the specification allows.
 * Every output byte, status word, interrupt bit and counter matched the
-  model in all eight tests, ``PAIRS`` included, and no assertion fired.
+  model in all ten tests, ``PAIRS`` included, and no assertion fired.
 * In the mm build every checked vector met the bound, with at most 79 of 96
   cycles at budget 8 and 562 of 576 at budget 128, whether the write readies
   or the write responses were held.
-* In the stream build the bound is missed. In ``stream_result_bus_hold_gap``
-  subcarrier 1 of job 2 (budget 8) is dispatched at cycle 12,302, 18 cycles
-  after a stretch ended, and leaves at cycle 12,400, 98 cycles after its
-  dispatch, while ``tready`` keeps to three cycles in four up to cycle
-  12,411. Seeds 96 and 97 of the same scenario, run by hand, miss by one
-  cycle in the same way, at subcarrier 1 of jobs 2 and 4, the first budget-8
-  jobs after a budget-128 and a budget-1024 job.
-  ``stream_result_bus_hold_long`` reaches exactly 96 and
-  ``stream_result_bus_hold_max`` 95. The test is listed as known.
+* In the stream build the bound is missed by one or two cycles at the start
+  of a job. In ``stream_result_bus_hold_gap`` subcarrier 1 of job 2
+  (budget 8) is dispatched at cycle 12,302, 18 cycles after a stretch ended,
+  and leaves at cycle 12,400, 98 cycles after its dispatch, while ``tready``
+  keeps to three cycles in four up to cycle 12,411. In
+  ``stream_result_bus_hold_jobs`` 28 vectors miss. 21 of them are
+  subcarrier 1 of a job, dispatched 19 or 20 cycles after a stretch. The
+  other seven come after the last stretch (last held cycle 16,483), among
+  them subcarriers 0, 1, 3, 4 and 5 of job 32, dispatched 519 to 599 cycles
+  after it, which still leave after 97 or 98 cycles. At most six vectors
+  were in flight. Both tests are listed as known.
+* Run by hand in the stream build: seeds 96 to 99 of the ``gap`` scenario
+  each missed by one cycle at subcarrier 1 of job 2 or 4. With every job at
+  budget 8 (seeds 82 and 96) the misses were at subcarriers 1 to 3 of jobs
+  2 to 4. One job of 1,020 subcarriers under the same stretches reached 95
+  (seeds 82 and 96), and forty jobs of the ``jobs`` shape with no stretch
+  reached 75 (seed 82), as did three long jobs at budgets 8 and 128 (seeds
+  83 to 85). The misses therefore need both a job start and an output that
+  has been held. ``stream_result_bus_hold_long`` reaches exactly 96 and
+  ``stream_result_bus_hold_max`` 95.
 * In ``stream_result_bus_hold_short`` every window holds a held cycle, so
   only the checks other than the bound apply there.
-* Without stretches, jobs of the same shape at budgets 8 and 128 gave at
-  most 75 cycles at budget 8 in the stream build (seeds 83 to 85, run by
-  hand), so the miss comes with the backlog that a stretch leaves.
 
 Cover points
 ------------
