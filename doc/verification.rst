@@ -545,9 +545,10 @@ the specification allows: 8x8 4096-QAM LLR output with 96-byte records (six
 stream build), one matrix per 255 subcarriers so that the input does not
 set the pace, and budgets 8 (the smallest for Nt 8), 128 and 1024 mixed in
 one doorbell. The ``jobs`` tests run forty jobs of 16 subcarriers at budget
-8 instead, one matrix each, so that a job starts every few hundred cycles. The ``hold_w``, ``hold_b``, ``hold_short`` and ``hold_long``
-tests each have one job with 1024-QAM on its last stream, whose 94-byte
-records do not fill whole beats.
+8 instead, one matrix each, so that a job starts every few hundred cycles.
+The ``hold_w``, ``hold_b``, ``hold_short`` and ``hold_long`` tests each have
+one job with 1024-QAM on its last stream, whose 94-byte records do not fill
+whole beats.
 
 A scenario line ``stall period=P length=L count=N`` holds the output in the
 first L cycles of each of N periods of P cycles. The stretches start on an
@@ -570,10 +571,11 @@ any bound, and the checker counts such vectors that left late and prints
 their worst latency. Every other check is unchanged: output bytes against
 the model, status words, ``LAST_STAT``, ``IRQ_STATUS`` and ``o_irq``,
 dispatch and release order with every vector leaving exactly once,
-``VECTORS``, ``BUSY`` and ``CYCLE   S`` at the end, the watchdog, and every
+``VECTORS``, ``BUSY`` and ``CYCLES`` at the end, the watchdog, and every
 assertion of the block and the testbench. These scenarios also read
-``PAIRS`` (``check_pairs``) and c   ompare it with the node pairs that the
-model visited.
+``PAIRS`` (``check_pairs``) and compare it with the node pairs that the
+model visited. An expected ``PAIRS`` value raised by one in a generated test
+file made the run fail.
 
 ==================================  =====================================  =======
 test                                output held (cycles of each period     vectors
