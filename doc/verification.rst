@@ -557,7 +557,14 @@ them keeps the usual pattern of one low cycle. In the mm build ``hold=w``
 keeps ``awready`` and ``wready`` low, and ``hold=b`` keeps write responses
 back, so that the block runs out of its 16 write bursts with ``wready``
 still at its usual pattern. In the stream build the sink holds ``tready``
-low.
+low. The testbench sets no limit of its own on a stall. The generator adds
+the held cycles to its poll limits, and the watchdog is twice those. The
+longest stall in the lists is 16,384 cycles. Stalls of 32,768 cycles from
+the first job, with ``awready``, ``wready`` and the responses held in the
+mm build and ``tready`` in the stream build, were run by hand. Both drained
+and met every check, apart from a cover figure of 16 write bursts
+outstanding that the mm run asked for by mistake and that cannot be reached
+with ``awready`` low.
 
 The interface specification (Ordering and timing) gives the latency bound
 only while the output path accepts data at least three cycles in four, and
