@@ -605,9 +605,12 @@ test                                output held (cycles of each period     vecto
 ==================================  =====================================  =======
 
 Results, each from ``make test TESTS=<test>`` or ``make test VARIANT=stream
-TESTS=<test>`` with the seed of its list. The checked vectors are those
-with no held cycle in their window, and the worst latency is taken over
-them.
+TESTS=<test>`` with the seed of its list, on the tree before and after the
+last merge of the main line, with the same figures. The checked vectors are
+those with no held cycle in their window, and the worst latency is taken
+over them. With ``JOBS=2`` on the shared machine, at a load average of 25
+to 40, each test took 46 to 152 s after the merge (410 s for the five of
+the mm list, 568 s for the five of the stream list).
 
 ==================================  ======  =======  =======  ===============  ======
 test                                seed    cycles   checked  worst, budget 8  result
