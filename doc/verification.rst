@@ -663,6 +663,13 @@ What they showed:
   ``stream_result_bus_hold_max`` 95.
 * In ``stream_result_bus_hold_short`` every window holds a held cycle, so
   only the checks other than the bound apply there.
+* In the 2-engine Verilator builds of ``make coverage`` (run with
+  ``COV_BUILDS=mm`` and ``COV_BUILDS=stream`` and the ten tests in
+  ``TESTS``), the five mm tests and the short, long and max stream tests
+  passed, with at most 79 of 96 cycles at budget 8 in the mm build and 95
+  in the stream build. ``stream_result_bus_hold_jobs`` failed there in the
+  same way, at subcarrier 1 of job 1 and on, and
+  ``stream_result_bus_hold_gap`` passed with 95.
 
 Cover points
 ------------
