@@ -642,7 +642,9 @@ What they showed:
   cycles at budget 8 and 562 of 576 at budget 128, whether the write readies
   or the write responses were held. The engine progress checker, which the
   mm top binds into every engine at the 41-cycle allowance, did not fire.
-  The stream top does not bind it.
+  The stream top does not bind it. Run by hand with the checker bound in
+  the stream top, ``stream_result_bus_hold_jobs`` failed on the same bound
+  misses only, and the checker did not fire.
 * In the stream build the bound is missed by one or two cycles at the start
   of a job. In ``stream_result_bus_hold_gap`` subcarrier 1 of job 2
   (budget 8) is dispatched at cycle 12,302, 18 cycles after a stretch ended,
