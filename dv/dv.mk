@@ -519,7 +519,7 @@ $(eval $(call sif_unit_test,unit_sif_reset,MODE=4))
 
 # TOP-LEVEL TESTBENCH OF THE STREAM BUILD
 DV_STREAM_TB_COMMON := $(DV_TB)/jsd_tb_pkg.sv $(DV_TB)/jsd_tb_apb.sv $(DV_TB)/jsd_tb_trace.sv \
-	$(DV_TB)/jsd_tb_axis_source.sv $(DV_TB)/jsd_tb_axis_sink.sv
+	$(DV_TB)/jsd_tb_axis_source.sv $(DV_TB)/jsd_tb_axis_sink.sv $(DV_FORMAL_ENG_FLOW_BIND)
 DV_STREAM_SOURCES = -f rtl/jsd_stream.f -f rtl/macros/jsd_macros_sim.f $(DV_STREAM_TB_COMMON) \
 	$(DV_TB)/jsd_tb_stream_top.sv
 DV_STREAM_CASES := $(DV_CASES)/stream
