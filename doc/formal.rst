@@ -535,9 +535,8 @@ cycles, a define that defaults to 41, the dispatcher's allowance
 (Jungfrau-SD microarchitecture, section Admission). ``sva_eng`` defines it as 32,
 the bound proved for small vectors. The progress proof does not read the
 bind file. With the default the checker runs in every engine of every
-top-level test of ``dv/tests/mm.list`` and in ``unit_disp_drain``. The
-testbench of the stream build does not read the bind file, so the tests of
-``dv/tests/stream.list`` run without the checker.
+top-level test of both lists and in ``unit_disp_drain``. The testbench of
+the stream build reads the bind file as well.
 
 Every top-level test of ``dv/tests/mm.list`` was run with it in the default
 simulator and passed, but for the two that are listed as known issues
