@@ -427,16 +427,25 @@ when the unit is synthesized alone.
 Layout results
 --------------
 
-Each unit was laid out alone with ``make pnr-layout UNIT=<unit> JOBS=3``,
-the layout step of ``make pnr`` (``VARIANT=stream`` for ``jsd_sif``), with 3
-cores each (4 for the engine) and at most two units at a time (three, once,
-for under a minute). The engine and ``jsd_hbuf`` were laid out last, after
-their final changes. Every layout in the table was
-made on the final RTL of this round and the synthesis script that reads the
-ASAP7 LEF, with the config and macro placement described above. Cells are
-counted after layout without fillers and taps, and macros are counted among
-them. Slacks are in ps, setup and hold at each corner, and the skew is that
-of the final clock tree without the clock uncertainty.
+Every unit was laid out by ``make pnr JOBS=3``, in one call for each build
+(``VARIANT=stream`` for the stream build), on the same RTL and run side by
+side, with the config and macro placement described above. Each call
+synthesized and laid out every unit, proved every netlist and ran the
+netlist tests, and each failed only on QR step 2, which missed hold at BC
+by 0.9 ps (section "Sorted QR layout by part"). The mm call took 5,528 s
+and the stream call 5,504 s. Two changes came after those calls. The QR
+steps are now repaired with a larger hold margin, and ``make pnr
+UNIT=jsd_qrd`` passed with it. The admission of ``jsd_disp`` now charges
+the end chunk of a job, and ``make pnr UNIT=jsd_disp`` passed again in both
+builds. The other RTL changes since the two calls are in assertions, which
+synthesis does not read, and the netlist of ``jsd_sif`` synthesized again
+on the final RTL is the same file. The units shared by the two builds came
+out the same in both, except ``jsd_csr``, whose stream netlist is smaller.
+Cells are counted after layout without fillers and taps, and macros are
+counted among them. Slacks are in ps, setup and hold at each corner, and
+the skew is that of the final clock tree without the clock uncertainty.
+Times are those of the mm call, or of the stream call for ``jsd_sif``, at a
+load average of 20 to 48 on 8 cores.
 
 .. list-table::
    :header-rows: 1
@@ -452,14 +461,24 @@ of the final clock tree without the clock uncertainty.
      - Time (s)
      - Result
    * - ``jsd_csr``
-     - 10,398 (1)
-     - 21,635
-     - 11,007 of 11,007
+     - 10,392 (1)
+     - 21,641
+     - 11,001 of 11,001
      - 0
-     - 263.7 / 43.1
-     - 384.6 / 24.0
-     - 23.1
-     - 49
+     - 282.3 / 52.6
+     - 396.6 / 20.4
+     - 18.7
+     - 125
+     - passed
+   * - ``jsd_csr`` (stream)
+     - 8,416 (1)
+     - 20,391
+     - 8,769 of 8,769
+     - 0
+     - 270.3 / 50.7
+     - 388.2 / 19.1
+     - 19.5
+     - 122
      - passed
    * - ``jsd_disp``
      - 34,787 (0)
@@ -479,7 +498,7 @@ of the final clock tree without the clock uncertainty.
      - 247.7 / 38.6
      - 371.3 / 16.2
      - 26.7
-     - 65
+     - 242
      - passed
    * - ``jsd_eng`` (one of 12)
      - 186,830 (21)
@@ -489,7 +508,7 @@ of the final clock tree without the clock uncertainty.
      - 315.2 / 25.1
      - 411.3 / 10.6
      - 48.6
-     - 216
+     - 654
      - passed
    * - ``jsd_hbuf``
      - 43,972 (18)
@@ -499,7 +518,7 @@ of the final clock tree without the clock uncertainty.
      - 713.7 / 31.1
      - 1,176.0 / 0.9
      - 27.9
-     - 490
+     - 258
      - passed
    * - ``jsd_qhy``
      - 87,004 (8)
@@ -509,7 +528,7 @@ of the final clock tree without the clock uncertainty.
      - 625.7 / 30.3
      - 1,152.8 / 9.2
      - 30.0
-     - 222
+     - 298
      - passed
    * - ``jsd_rob``
      - 87,926 (12)
@@ -519,7 +538,7 @@ of the final clock tree without the clock uncertainty.
      - 710.5 / 14.9
      - 1,174.1 / 1.8
      - 26.9
-     - 167
+     - 321
      - passed
    * - ``jsd_sif`` (stream)
      - 21,161 (6)
@@ -529,7 +548,7 @@ of the final clock tree without the clock uncertainty.
      - 280.0 / 39.6
      - 388.9 / 13.4
      - 27.8
-     - 49
+     - 198
      - passed
 
 Every layout made with the final macro placement routed with no violation,
@@ -567,14 +586,21 @@ Sorted QR layout by part
 ``jsd_qrd`` is laid out by part. ``make qrd-synth`` synthesizes it once
 with ``jsd_qrd_load`` and ``jsd_qrd_step`` kept as modules with the ports
 of their text and cuts the loader and the four steps (P = 0 to 3) out of
-that netlist. ``make qrd-pnr`` (``PART=...`` for some) lays out each
-of them alone from the common config and SDC, and checks it with
-``check_layout.py`` as ``make pnr`` does. The top of the unit (tags, row
-stores and output, 59,427 cells and 80 macros) is not laid out, because
-the flow cannot take a netlist whose steps are modules without a layout
-view. We chose parts because the whole unit, at 566,912 cells after global
-routing, had not finished in its earlier run, while a step of 148,814 cells
-took 13 minutes.
+that netlist. ``syn/qrd_top_cut.py`` then cuts the rest of the unit (tags,
+row stores and output, 59,427 cells and 80 macros) out as a sixth part,
+``jsd_qrd_top``. Its ports are the unit's own ports that its cells use and
+every bit that links it to the loader or a step, 2,496 inputs from their
+outputs (the rows and reciprocals of the steps and the loader's exponents)
+and 13 outputs to their inputs. A bit that links kept parts only to each
+other, or a kept part to a port of the unit, stays out of the cut.
+``make qrd-pnr`` (``PART=...`` for some) lays out each of the six alone
+from the common config and SDC, so the ports of the cut take the SDC's
+port delays as every unit does, and checks it with ``check_layout.py`` as
+``make pnr`` does. We chose parts because the whole unit, at 566,912 cells
+after global routing, had not finished in its earlier run, while a step of
+148,814 cells took 13 minutes. The flow cannot take the unit's top with the
+steps inside as modules that have no layout view, which is why the top is
+cut rather than laid out around them.
 
 The first try used the config as it was then. Step 0 ended detailed
 routing with 548 violations, all on M4, V4 and M5 at the pin edges of its
@@ -595,7 +621,14 @@ routing.
 The parts were then laid out a third time with the config's own macro
 placement (``syn/layout/place_macros.tcl``, columns off the core edge with
 the pins clear of M3 and M5 tracks) and its 2 um halo, with no setting of
-our own, 3 cores each. These are the results, from ``make qrd-pnr``:
+our own, and each passed. On the final RTL, in the ``make pnr`` runs of both
+builds, step 2 then failed hold at BC by 0.9 ps, on the paths from its
+``i_col_data`` ports through the port buffers into the data pins of a column
+buffer macro, whose hold time is 50 ps. This is the case of ``jsd_dma``, so
+the config now repairs the steps with the same 25 ps hold margin, and
+``make pnr UNIT=jsd_qrd JOBS=3`` passed in one call (2,957 s): the QR's
+synthesis, the six layouts, both proofs of every part and the mm netlist
+test. These are its results, on the final RTL:
 
 .. list-table::
    :header-rows: 1
@@ -618,48 +651,67 @@ our own, 3 cores each. These are the results, from ``make qrd-pnr``:
      - +254.7 / +28.6
      - +414.6 / +12.8
      - 24.4
-     - 141
+     - 130
      - passed
    * - step 0
-     - 159,924 (29)
+     - 160,953 (29)
      - 129,514
-     - 191,957 of 191,957
+     - 192,986 of 192,986
      - 0
-     - +186.5 / +29.7
-     - +936.7 / +6.2
+     - +184.1 / +41.9
+     - +934.5 / +5.0
      - 29.5
-     - 310
+     - 490
      - passed
    * - step 1
-     - 119,960 (22)
+     - 121,463 (22)
      - 101,106
-     - 143,558 of 143,558
+     - 145,061 of 145,061
      - 0
-     - +239.1 / +31.7
-     - +943.6 / +1.2
-     - 35.2
-     - 159
+     - +239.2 / +37.5
+     - +943.6 / +2.0
+     - 33.2
+     - 535
      - passed
    * - step 2
-     - 90,026 (9)
+     - 96,422 (9)
      - 77,752
-     - 104,777 of 104,777
+     - 111,173 of 111,173
      - 0
-     - +216.0 / +30.2
-     - +932.0 / +9.2
-     - 31.1
-     - 139
+     - +215.7 / +25.2
+     - +932.3 / +1.5
+     - 30.5
+     - 321
      - passed
    * - step 3
-     - 42,932 (5)
+     - 46,050 (5)
      - 43,796
-     - 49,317 of 49,317
+     - 52,435 of 52,435
      - 0
-     - +342.1 / +35.9
-     - +981.1 / +4.8
-     - 26.4
-     - 152
+     - +342.7 / +54.2
+     - +981.8 / +12.4
+     - 26.5
+     - 106
      - passed
+   * - top (``jsd_qrd_top``)
+     - 80,704 (80)
+     - 122,868
+     - 87,791 of 87,791
+     - 0
+     - +380.0 / +29.1
+     - +444.4 / +2.1
+     - 26.0
+     - 243
+     - passed
+
+The loader and the top are not repaired with the larger margin and came out
+the same as in the two ``make pnr`` runs. With the 10 ps margin of those
+runs step 2 had 89,646 cells and -0.9 ps of hold slack at BC, and steps 0,
+1 and 3 passed with +1.6, +0.7 and +4.8 ps. The QR netlists of
+the two builds are the same file (the same RTL, and the two ``make
+qrd-synth`` netlists compared equal), so the QR was not laid out again for
+the stream build. The hold margins at BC of the steps and the top stay
+small (1.5 to 12.4 ps).
 
 Step 3 first came out with 53.8 ps of skew, over the 50 ps bound, with the
 clock tree built to that bound. Its worst pair was a register at 227.8 ps

@@ -302,8 +302,10 @@ that completes an H beat or a y record.
 
 The admission bound of ``jsd_disp`` charges the stream build two output
 beats per 16-byte chunk, each 4/3 cycle at three beats in four, so the
-bound covers the 8-byte port. ``stream_output_overload`` (1x1 4096-QAM at
-budget 1) checks it under a sustained load.
+bound covers the 8-byte port, and one chunk for the end of each job, which
+takes a place in the chunk queue like a data chunk. ``stream_output_overload``
+(1x1 4096-QAM at budget 1) checks it under a sustained load, and the
+``stream_result_bus_hold`` tests after output stalls.
 
 Kills in the stream build work as follows:
 

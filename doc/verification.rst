@@ -622,10 +622,10 @@ test                                seed    cycles   checked  worst, budget 8  r
 ``top_result_bus_hold_gap``         82      19,900   144      79               pass
 ``top_result_bus_hold_jobs``        96      13,537   118      79               pass
 ``stream_result_bus_hold_short``    93      30,510   0        none             pass
-``stream_result_bus_hold_long``     94      43,386   333      96               pass
+``stream_result_bus_hold_long``     94      43,386   333      95               pass
 ``stream_result_bus_hold_max``      95      27,456   539      95               pass
-``stream_result_bus_hold_gap``      82      29,980   282      98               known
-``stream_result_bus_hold_jobs``     96      19,351   218      98               known
+``stream_result_bus_hold_gap``      82      29,980   282      95               pass
+``stream_result_bus_hold_jobs``     96      19,351   218      95               pass
 ==================================  ======  =======  =======  ===============  ======
 
 What they showed:
@@ -642,38 +642,38 @@ What they showed:
   cycles at budget 8 and 562 of 576 at budget 128, whether the write readies
   or the write responses were held. The engine progress checker, which the
   mm top binds into every engine at the 41-cycle allowance, did not fire.
-  The stream top does not bind it. Run by hand with the checker bound in
-  the stream top, ``stream_result_bus_hold_jobs`` failed on the same bound
-  misses only, and the checker did not fire.
-* In the stream build the bound is missed by one or two cycles at the start
-  of a job. In ``stream_result_bus_hold_gap`` subcarrier 1 of job 2
-  (budget 8) is dispatched at cycle 12,302, 18 cycles after a stretch ended,
-  and leaves at cycle 12,400, 98 cycles after its dispatch, while ``tready``
-  keeps to three cycles in four up to cycle 12,411. In
-  ``stream_result_bus_hold_jobs`` 28 vectors miss. 21 of them are
-  subcarrier 1 of a job, dispatched 19 or 20 cycles after a stretch. The
-  other seven come after the last stretch (last held cycle 16,483), among
-  them subcarriers 0, 1, 3, 4 and 5 of job 32, dispatched 519 to 599 cycles
-  after it, which still leave after 97 or 98 cycles. At most six vectors
-  were in flight. Both tests are listed as known.
-* Run by hand in the stream build: seeds 96 to 99 of the ``gap`` scenario
-  each missed by one cycle at subcarrier 1 of job 2 or 4. With every job at
-  budget 8 (seeds 82 and 96) the misses were at subcarriers 1 to 3 of jobs
-  2 to 4. One job of 1,020 subcarriers under the same stretches reached 95
-  (seeds 82 and 96), and forty jobs of the ``jobs`` shape with no stretch
-  reached 75 (seed 82), as did three long jobs at budgets 8 and 128 (seeds
-  83 to 85). The misses therefore need both a job start and an output that
-  has been held. ``stream_result_bus_hold_long`` reaches exactly 96 and
-  ``stream_result_bus_hold_max`` 95.
+  The stream top binds it too, and it did not fire there either.
+* In the stream build the bound was first missed by one or two cycles at
+  the start of a job. In ``stream_result_bus_hold_gap`` subcarrier 1 of
+  job 2 (budget 8) was dispatched at cycle 12,302, 18 cycles after a stretch
+  ended, and left 98 cycles after its dispatch, while ``tready`` kept to
+  three cycles in four up to cycle 12,411. In
+  ``stream_result_bus_hold_jobs`` 28 vectors missed, 21 of them subcarrier
+  1 of a job dispatched 19 or 20 cycles after a stretch, and seven after the
+  last stretch, up to 599 cycles after it. One job of 1,020 subcarriers
+  under the same stretches reached 95, and forty short jobs with no stretch
+  reached 75, so the misses needed both a job start and an output that had
+  been held. The cause was in the admission of ``jsd_disp``, which did not
+  charge the end chunk of a job. That chunk takes a place in the stream
+  data mover's chunk queue and holds back every release behind it, and
+  after a stall the backlog test of the admission, which then holds the
+  grants, had no slack left for it (Jungfrau-SD microarchitecture, section
+  Admission). The admission now charges it in the stream build, and both
+  tests pass with at most 95 of 96 cycles. The worst latencies and results
+  in the table are those of the fixed RTL, and the cycle and vector counts
+  those of the first run. ``unit_disp_stream_hold`` builds the case at the ports of
+  ``jsd_disp`` with a model of the stream data mover, and failed on the old
+  admission with 12 vectors at 97 cycles.
 * In ``stream_result_bus_hold_short`` every window holds a held cycle, so
   only the checks other than the bound apply there.
 * In the 2-engine Verilator builds of ``make coverage`` (run with
   ``COV_BUILDS=mm`` and ``COV_BUILDS=stream`` and the ten tests in
   ``TESTS``), the five mm tests and the short, long and max stream tests
   passed, with at most 79 of 96 cycles at budget 8 in the mm build and 95
-  in the stream build. ``stream_result_bus_hold_jobs`` failed there in the
-  same way, at subcarrier 1 of job 1 and on, and
-  ``stream_result_bus_hold_gap`` passed with 95.
+  in the stream build. On the RTL before the admission fix
+  ``stream_result_bus_hold_jobs`` failed there in the same way, and
+  ``stream_result_bus_hold_gap`` passed with 95. ``make coverage`` runs all
+  ten on the fixed RTL.
 
 Cover points
 ------------
@@ -1448,7 +1448,8 @@ the default simulator:
   order behind the vectors of a budget-32 job. The specification sets no
   bound for the vectors of a killed job, and the test passes. The
   admission charges the stream build two output beats per 16-byte chunk
-  (Jungfrau-SD microarchitecture, section Stream data mover), so the bound
+  and one chunk for the end of a job (Jungfrau-SD microarchitecture,
+  section Stream data mover), so the bound
   of live vectors covers the 8-byte port, and ``stream_output_overload``
   checks it under a sustained load.
 * ``stream_reset_busy`` first reset after 40 dispatches. A later change of
