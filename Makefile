@@ -119,10 +119,22 @@ SYNTH_UNITS = jsd_csr $(if $(filter stream,$(VARIANT)),jsd_sif,jsd_dma) \
 	jsd_hbuf jsd_qrd jsd_qhy jsd_disp jsd_eng jsd_rob
 UNITS = $(if $(UNIT),$(UNIT),$(SYNTH_UNITS))
 
+# Parameters that jsd_top gives a unit apart from its defaults, as
+# UNIT:NAME=VALUE, with which the unit is synthesized alone, laid out and
+# proved. The engines differ only by ENGINE_ID, and each is taken with its
+# default.
+UNIT_PARAMETERS_mm :=
+UNIT_PARAMETERS_stream := jsd_disp:OUT_BYTES=8
+UNIT_PARAMETERS = $(UNIT_PARAMETERS_$(VARIANT))
+
+# Shell expression for the parameters of unit $(1), a shell word
+unit_parameters = $$(for entry in $(UNIT_PARAMETERS); do \
+	[ "$$(echo $$entry | cut -d: -f1)" = $(1) ] && echo $$entry | cut -d: -f2; done)
+
 # Every input of a synthesis of the build, for deciding whether a netlist is
 # up to date
 SYNTH_INPUTS = $(shell grep -v '^[+/]' rtl/jsd_$(VARIANT).f) rtl/jsd_$(VARIANT).f \
-	$(SYNTH_SDC) tools/synth.tcl
+	$(SYNTH_SDC) tools/synth.tcl Makefile
 
 # Synthesize unit $(1) alone unless its netlist is newer than every input.
 # Leaves the netlist's path in the shell variable netlist.
@@ -131,7 +143,7 @@ synth_unit_if_stale = netlist=$(SYNTH_DIR)/units/$(1)/$(1).v; \
 	  echo "synthesis of $(1) is up to date"; \
 	else \
 	  echo "synthesis of $(1)"; \
-	  $(call synth_design,$(1),rtl/jsd_$(VARIANT).f,$(SYNTH_SDC),$(SYNTH_DIR)/units/$(1),,3) || exit 1; \
+	  $(call synth_design,$(1),rtl/jsd_$(VARIANT).f,$(SYNTH_SDC),$(SYNTH_DIR)/units/$(1),,3,$(call unit_parameters,$(1))) || exit 1; \
 	fi
 
 # True only for a file that holds a slack figure of zero or more
@@ -147,7 +159,7 @@ synth:
 synth-units:
 	@status=0; for unit in $(UNITS); do \
 	  echo "synthesis of $$unit"; \
-	  $(call synth_design,$$unit,rtl/jsd_$(VARIANT).f,$(SYNTH_SDC),$(SYNTH_DIR)/units/$$unit,,3) || exit 1; \
+	  $(call synth_design,$$unit,rtl/jsd_$(VARIANT).f,$(SYNTH_SDC),$(SYNTH_DIR)/units/$$unit,,3,$(call unit_parameters,$$unit)) || exit 1; \
 	  cat $(SYNTH_DIR)/units/$$unit/summary.rpt; echo; \
 	  $(call slack_met,$(SYNTH_DIR)/units/$$unit/worst_slack) || status=1; \
 	done; \

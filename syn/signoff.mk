@@ -26,9 +26,11 @@ pnr-equiv:
 	    else \
 	      netlist=$(call ROUTED_NETLIST,$$unit); \
 	    fi; \
-	    work=$(EQUIV_ROOT)/$$kind/$$unit; \
+	    work=$(EQUIV_ROOT)/$$kind/$$unit; list=$(EQUIV_ROOT)/$$kind/$$unit.f; mkdir -p $(EQUIV_ROOT)/$$kind; \
+	    { echo "-f rtl/jsd_$(VARIANT).f"; for parameter in $(call unit_parameters,$$unit); do \
+	      echo "-G $$parameter"; done; } > $$list; \
 	    echo "equivalence of $$unit, $$kind netlist $$netlist"; start=$$(date +%s); \
-	    $(call equiv_design,$$work,$$unit,rtl/jsd_$(VARIANT).f,$$netlist,$(SYNTH_DIR)/units/$$unit/stages) \
+	    $(call equiv_design,$$work,$$unit,$$list,$$netlist,$(SYNTH_DIR)/units/$$unit/stages) \
 	      || status=1; \
 	    printf "%-10s %-7s %6d s  %s\n" $$unit $$kind $$(( $$(date +%s) - start )) \
 	      "$$(cat $$work/result 2> /dev/null || echo 'not run: no result written')" >> $$summary; \
