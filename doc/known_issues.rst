@@ -73,6 +73,11 @@ Proofs
   too slow for CI, so CI keeps the depth-28 bounded status proof. The full
   enumerator proofs at 16-QAM and mixed orders exceed the CI budget and run
   as depth-10 bounded proofs there.
+* The row proof of ``jsd_rob`` (``make formal_rob_rows_induction``, in
+  ``make formal``) is a full proof by k-induction at one-beat results (Nt
+  up to 2), with the RAMs cut free and a parameter read assumed to return
+  the mode and Nt last written, which ``sva_rob`` checks. Results of several
+  beats are checked in simulation only.
 * Every equivalence proof but the engine's treats the x of a default
   branch in the RTL as a don't-care, and every proof lets the RTL start in
   any state. ``make pnr-netlist`` runs the top of each build with one
@@ -83,17 +88,16 @@ Mutants
 
 ``make mutants`` (in CI) kills 24 of the 31 mutants of the mutant table
 ("Mutants", in ``dv/mutants``), which are deliberate test bugs applied to
-copies. M07, M08, M12, M18 and M29 are proved equivalent at their unit's
-ports by ``make mutants_equiv``, which passes as a whole, and two are
-waived, which is the limit.
+copies. M07, M08, M10, M12, M18 and M29 are proved equivalent at their
+unit's ports by ``make mutants_equiv``, which passes as a whole, and one
+(M21) is waived.
 
 * M21 (``jsd_disp``) changes the reset value of a trace field that the
   specification defines only while its valid is high.
-* M10 (``jsd_rob_scale``) writes one more index slot for an odd nt, which
-  ``jsd_rob_out`` never emits while each result comes after its entry's
-  parameters are written. A miter at the ``jsd_rob`` ports with free inputs
-  stayed undecided at 300 s, and a proof under that rule needs an invariant
-  that has not been written.
+* M10 (``jsd_rob_scale``) is proved equivalent at the ``jsd_rob`` ports
+  only in the environment of the row proof (two engines, one-beat results,
+  Nt up to 2, the RAMs as black boxes), under the invariant that ``make
+  formal_rob_rows_induction`` proves.
 * M35 was picked, not drawn, for the S3 copy of the diagonal in
   ``jsd_pen``, with an operator (hold a register) added to the draw script
   for it. ``unit_eng`` kills it, and ``a_up_rank_late`` fires on it in both
@@ -123,9 +127,19 @@ Weaknesses
   worked out by hand for one engine whose result bus takes every beat
   (three six-beat results queued ahead at 8x8 4096-QAM soft output).
   ``unit_disp_drain`` builds that case and reaches exactly 41. When the
-  result bus refuses beats, the contexts of an engine keep ending and can
-  queue more results, so the allowance then relies on the bus not being
-  oversubscribed, which no test or proof bounds.
+  output refuses beats, the allowance relies on the result bus not being
+  oversubscribed, which no proof bounds. The ``result_bus_hold`` tests of
+  both lists hold the output off in stretches of 8 to 16,384 cycles at 8x8
+  4096-QAM LLR with budgets 8 to 1024, and check the bound for every vector
+  whose window holds no held cycle (Jungfrau-SD verification, section
+  Output held in stretches). Both builds meet it there, with at most 79 of
+  96 cycles at budget 8 in the mm build and 95 in the stream build.
+* A run of more than three end markers between two records of the stream
+  build (bad jobs, or jobs killed before any vector) is charged in full in
+  the admission's release bound but only three in its backlog, so after an
+  output stall such a run can let a vector leave later than 4 x budget +
+  64 cycles. This was found by reading the admission, and no test builds
+  such a run while the output is held.
 * Synthesis and layout time the same paths up to about 550 ps apart, in
   both directions (Jungfrau-SD implementation, section Synthesis and layout
   timing). Both read the same cells and agree without wires. Layout
