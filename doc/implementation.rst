@@ -253,12 +253,11 @@ netlist drove that net from a stronger AND2 cell). Layout buffered that net,
 and each of the 326 endpoints that missed in synthesis kept +821.7 ps or more
 after the clock tree (section "Synthesis and layout timing").
 
-The whole mm build (``make synth``, with ``SYNTH_THREADS=4``, on the merged
-RTL with both sets of engine changes and the QR's) has
-2,777,638 cells, 523,693 registers and 446 macros, with a worst slack of
--244.6 ps in ``g_engine[9]`` from ``s4_ctx_r[0]`` to ``u_llr.xml_r[12]``. The
-run did not relax its clock. It took 4 minutes and 8.7 GB (19 minutes for the
-first run under the LEF settings, on a busier machine). Per instance:
+The whole mm build (``make synth``, with ``SYNTH_THREADS=4``, on the final
+RTL) has 2,777,851 cells, 524,168 registers and 446 macros, with a worst
+slack of -213.4 ps in ``g_engine[10]`` from ``u_calc.o_s4_cost[0]`` to
+``u_llr.s5_clip_level_r[6]``. The run did not relax its clock. Per
+instance:
 
 .. list-table::
    :header-rows: 1
@@ -269,93 +268,92 @@ first run under the LEF settings, on a busier machine). Per instance:
      - Macros
      - Worst slack (ps)
    * - ``u_csr``
-     - 10,221
-     - 1,755
+     - 10,240
+     - 1,756
      - 1
-     - +548.1
+     - +538.6
    * - ``u_dma``
-     - 32,527
+     - 32,365
      - 7,512
      - 10
-     - +158.2
+     - +133.3
    * - ``u_hbuf``
-     - 26,845
+     - 26,799
      - 6,079
      - 18
-     - +377.2
+     - +344.7
    * - ``u_qrd``
-     - 491,164
-     - 113,443
+     - 492,030
+     - 113,915
      - 145
-     - -68.8
+     - -130.9
    * - ``u_qhy``
-     - 79,173
+     - 79,376
      - 19,424
      - 8
-     - +246.2
+     - +220.0
    * - ``u_disp``
-     - 29,359
-     - 8,455
+     - 29,401
+     - 8,457
      - 0
-     - +395.2
+     - +216.8
    * - ``g_engine[*].u_eng`` (12)
-     - 2,031,463
+     - 2,030,844
      - 352,692
      - 252
-     - +29.4 to -244.6
+     - -17.4 to -213.4
    * - ``u_rob``
-     - 75,458
+     - 75,197
      - 14,281
      - 12
-     - +165.2
+     - +90.3
    * - top level
-     - 1,428
+     - 1,599
      - 52
      - 0
-     - +180.6
+     - +123.1
 
-Every instance but ``u_qrd`` and nine engines meets the clock in the full run.
-``g_engine[5]``, ``[6]`` and ``[7]`` meet it by 29.4, 2.7 and 0.6 ps. The
-other nine miss by 22.5 to 244.6 ps, at 824 endpoints, against +65.9 ps for
-the engine alone. By path:
+Every instance but ``u_qrd`` and the twelve engines meets the clock in the
+full run. The engines miss by 17.4 to 213.4 ps, at 832 endpoints, against
++65.9 ps for the engine alone. By path:
 
 .. list-table::
    :header-rows: 1
 
    * - Path
-     - Instances
      - Endpoints
      - Worst (ps)
-   * - Context of S4 into registers of ``jsd_llr`` (``s4_ctx_r`` to
-       ``u_llr.xml_r``, ``u_llr.key_r`` and ``u_llr.s5_clip_level_r``)
-     - ``g_engine[9]``
-     - 780
-     - -244.6
+   * - S4 cost into the clip level of ``jsd_llr`` (``u_calc.o_s4_cost`` to
+       ``u_llr.s5_clip_level_r``)
+     - 48
+     - -213.4
+   * - Context of S4 into the registers of ``jsd_llr`` (``s4_ctx_r`` to
+       ``u_llr.key_r``, ``u_llr.xml_r`` and ``u_llr.s5_clip_level_r``)
+     - 290
+     - -159.3
    * - Child u sums into ``u_calc.o_s3_child_u`` from the R read
        (``u_load.u_r.g_macros.rd_row_r``)
-     - ``g_engine[0]`` to ``[4]``, ``[8]`` to ``[11]``
-     - 27
-     - -104.6
-   * - Cost and parent into the enumerator's level state
-       (``u_calc.o_s4_cost`` and ``s4_parent_r`` to ``u_pen.level_r``)
-     - ``g_engine[3]``, ``[4]``
-     - 7
-     - -20.4
-   * - Parent into the clip level of ``jsd_llr`` (``s4_parent_r`` to
-       ``u_llr.s5_clip_level_r``)
-     - ``g_engine[0]``
-     - 10
-     - -3.3
+     - 39
+     - -146.6
+   * - S2 context and level into the enumerator's rank select
+       (``s2_ctx_r`` and ``s2_up_level_r`` to ``u_pen.sel_rank_i_r``)
+     - 4
+     - -136.6
+   * - S4 context, parent and cost into the enumerator's level state
+       (to ``u_pen.left_r`` and ``u_pen.level_r``)
+     - 451
+     - -104.0
 
-``u_qrd`` misses by 68.8 ps at two bits of ``u_load.norm_r`` from
-``u_load.partial_r``, and by 6.3 ps at two bits of ``u_load.partial_r`` from
-``u_load.square_r``. The first path keeps +150.9 ps when the unit is
-synthesized alone. The run before the engine's second set of changes (same
-settings) gave -192.4 ps with every engine missing, and the one before the
-QR's changes -191.5 ps. Without wire loads the engines of that last run time
-at +354.7 to +523.4 ps, so the misses come from the wire that the synthesis
-report gives each net by the area of the whole netlist (section "Synthesis and
-layout timing").
+``u_qrd`` misses by 130.9 ps at two bits of ``u_load.norm_r`` from
+``u_load.partial_r``, and by up to 104.2 ps at eight bits of
+``u_load.partial_r`` from ``u_load.square_r``. The first path keeps
++150.9 ps when the unit is synthesized alone. An earlier run on the RTL
+before the QR's changes gave -191.5 ps, and without wire loads the engines
+of that run timed at +354.7 to +523.4 ps, so the misses come from the wire
+that the synthesis report gives each net by the area of the whole netlist
+(section "Synthesis and layout timing"). Runs of nearly the same logic
+differ by about 120 ps (-244.6 ps and -120.6 ps before the last changes of
+``jsd_csr`` and ``jsd_disp``, with other paths worst).
 
 The stream build (``make synth VARIANT=stream``, with ``SYNTH_THREADS=4``)
 has 2,762,063 cells, 513,637 registers and 442 macros, with a worst slack of
@@ -439,8 +437,16 @@ UNIT=jsd_qrd`` passed with it. The admission of ``jsd_disp`` now charges
 the end chunk of a job, and ``make pnr UNIT=jsd_disp`` passed again in both
 builds. The other RTL changes since the two calls are in assertions, which
 synthesis does not read, and the netlist of ``jsd_sif`` synthesized again
-on the final RTL is the same file. The units shared by the two builds came
-out the same in both, except ``jsd_csr``, whose stream netlist is smaller.
+on the final RTL is the same file. The rows of ``jsd_disp`` are from those
+two later calls (``make pnr UNIT=jsd_disp`` and ``make pnr UNIT=jsd_disp
+VARIANT=stream``). A unit is now synthesized alone with the parameters that
+``jsd_top`` gives it in the build, which differ from the defaults only for
+the dispatcher of the stream build (``OUT_BYTES`` = 8, the byte width of
+its output beat). Before, the stream build's dispatcher was synthesized,
+laid out and proved with the default of the mm build. The units shared by
+the two builds came out the same in both, except ``jsd_csr``, whose stream
+netlist is smaller, and ``jsd_disp``. The engines differ only by
+``ENGINE_ID``, and the one laid out has its default.
 Cells are counted after layout without fillers and taps, and macros are
 counted among them. Slacks are in ps, setup and hold at each corner, and
 the skew is that of the final clock tree without the clock uncertainty.
@@ -481,14 +487,24 @@ load average of 20 to 48 on 8 cores.
      - 122
      - passed
    * - ``jsd_disp``
-     - 34,787 (0)
-     - 12,067
-     - 37,087 of 37,087
+     - 34,986 (0)
+     - 12,053
+     - 37,287 of 37,287
      - 0
-     - 105.5 / 26.0
-     - 313.2 / 13.8
-     - 23.4
-     - 159
+     - 104.6 / 26.8
+     - 311.2 / 16.4
+     - 22.6
+     - 108
+     - passed
+   * - ``jsd_disp`` (stream)
+     - 33,979 (0)
+     - 11,969
+     - 36,287 of 36,287
+     - 0
+     - 123.2 / 31.4
+     - 324.0 / 19.7
+     - 18.5
+     - 111
      - passed
    * - ``jsd_dma``
      - 35,947 (10)
@@ -969,11 +985,13 @@ Equivalence and netlist test results
 ------------------------------------
 
 Each unit's synthesized and routed netlists were proved against its RTL by
-``make pnr-equiv UNIT=<unit>`` (``VARIANT=stream`` for ``jsd_sif``, and
-``NETLIST=synth`` or ``NETLIST=routed`` where one of them was run alone), on
-the same netlists as the layout table above. The checker ran with one
-thread (``EQUIV_THREADS=1``), two for ``jsd_eng``, and times are wall-clock
-under a load average of 15 to 40. Every proof pairs registers by their
+the ``pnr-equiv`` step of the ``make pnr`` calls of the layout table, on the
+same netlists, with the parameters that ``jsd_top`` gives the unit in its
+build. The checker ran with two threads (``EQUIV_THREADS=2``), and times are
+wall-clock under a load average of 20 to 48. Times are those of the mm
+call, or of the stream call for the stream rows, and those of ``jsd_disp``
+come from the later calls. The units shared by the builds were proved in
+both calls, in about the same times. Every proof pairs registers by their
 function (``mode: replace``), so the RTL may start in any state, and every
 proof but those of ``jsd_eng``, whose RTL has no such x, treats the x of a
 default branch in the RTL as a don't-care.
@@ -985,42 +1003,45 @@ default branch in the RTL as a don't-care.
      - Synthesized netlist
      - Routed netlist
    * - ``jsd_csr``
-     - proved, 7 s
-     - proved, 7 s
+     - proved, 6 s
+     - proved, 6 s
+   * - ``jsd_csr`` (stream)
+     - proved, 6 s
+     - proved, 4 s
    * - ``jsd_disp``
-     - proved, 20 s
-     - proved, 13 s
+     - proved, 12 s
+     - proved, 15 s
+   * - ``jsd_disp`` (stream)
+     - proved, 12 s
+     - proved, 14 s
    * - ``jsd_dma``
-     - proved, 53 s
-     - proved, 27 s
+     - proved, 15 s
+     - proved, 31 s
    * - ``jsd_eng``
-     - proved, 63 s
-     - proved, 254 s
+     - proved, 160 s
+     - proved, 310 s
    * - ``jsd_hbuf``
-     - proved, 9 s
-     - proved, 8 s
+     - proved, 19 s
+     - proved, 22 s
    * - ``jsd_qhy``
-     - proved, 101 s
-     - proved, 116 s
+     - proved, 72 s
+     - proved, 162 s
    * - ``jsd_rob``
-     - proved, 65 s
-     - proved, 109 s
+     - proved, 84 s
+     - proved, 93 s
    * - ``jsd_sif`` (stream)
-     - proved, 11 s
-     - proved, 10 s
+     - proved, 8 s
+     - proved, 9 s
 
 ``jsd_qrd`` is proved by part, in its own subsection.
 
-``make pnr-netlist`` passed on the final RTL in both builds (``JOBS=2``,
-``SYNTH_THREADS=2``). The one-engine mm top (895,449 cells, 199,018
-registers, synthesized in 478 s) ran ``back_to_back`` in 15 s and the reset
-check in 5 s. The one-engine stream top (874,621 cells, 195,637 registers,
-synthesized in 181 s) ran ``back_to_back`` in 11 s and the reset check in
-2 s, with all 7 control outputs known. Earlier on this round, before the
-engine and dispatcher changes, the stream top ran ``back_to_back`` with the
-same 1,002 cycles, 34 vectors and worst latencies as the RTL. The engine
-progress checker binds to internal engine state, which the netlist does
-not keep, so it is left out of the netlist test.
+``make pnr-netlist`` passed in both calls. The one-engine mm top (896,463
+cells, 199,019 registers, synthesized in 263 s) ran ``back_to_back`` in
+69 s and the reset check in 15 s. The one-engine stream top (875,503 cells,
+195,638 registers, synthesized in 327 s) ran ``back_to_back`` in 46 s and
+the reset check in 16 s, with all 7 control outputs known. NETLIST_DISP_NOTE
+The engine progress checker binds to internal engine state, which the
+netlist does not keep, so it is left out of the netlist test.
 
 Sorted QR proof by part
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -1029,14 +1050,17 @@ Sorted QR proof by part
 so the proof costs no slack. The loader and each step are proved alone
 against their RTL (a step against ``jsd_qrd_step`` with its own ``P``), from
 the cut of the ``make qrd-synth`` netlist (``NETLIST=synth``) or from the
-part's final layout netlist (``NETLIST=routed``, the default). The top of
-the unit is proved from the synthesized netlist with the loader and the
-steps as black boxes in both the netlist and the reference
-(``tools/equiv_boxed.sh``), so together the proofs cover every cell of the
-unit. Each proof lets registers pair by function (``mode: replace``), and
-the proofs of the loader and the top treat the x of a default branch in
-the RTL as a don't-care. Times are wall-clock under a load average of
-about 40.
+part's final layout netlist (``NETLIST=routed``, the default). The top is
+proved as the unit's top with the loader and the steps as black boxes in
+both the netlist and the reference (``tools/equiv_boxed.sh``): from the
+synthesized netlist of the unit, or from the routed netlist of the cut
+inside the unit's top rebuilt around it (``syn/qrd_top_cut.py`` writes
+both the cut and that rebuilt top). Together the proofs cover every cell of
+the unit. Each proof lets registers pair by function (``mode: replace``),
+and the proofs of the loader and the top treat the x of a default branch in
+the RTL as a don't-care. The figures are those of ``make pnr UNIT=jsd_qrd
+JOBS=3``, with the checker on two threads, on the netlists of the table in
+"Sorted QR layout by part".
 
 .. list-table::
    :header-rows: 1
@@ -1045,41 +1069,38 @@ about 40.
      - Synthesized netlist
      - Routed netlist
    * - ``jsd_qrd_load``
-     - proved, 59 s, x as don't-care
-     - proved, 24 s, x as don't-care
+     - proved, 27 s, x as don't-care
+     - proved, 26 s, x as don't-care
    * - step 0
-     - proved, 373 s
-     - proved, 126 s
+     - proved, 89 s
+     - proved, 92 s
    * - step 1
-     - proved, 269 s
-     - proved, 159 s
+     - proved, 83 s
+     - proved, 106 s
    * - step 2
-     - proved, 226 s
-     - proved, 66 s
+     - proved, 76 s
+     - proved, 87 s
    * - step 3
-     - proved, 82 s
-     - proved, 163 s
+     - proved, 37 s
+     - proved, 41 s
    * - top, with the loader and steps as boxes
-     - proved, 133 s, x as don't-care
-     - not laid out
+     - proved, 47 s, x as don't-care
+     - proved, 164 s, x as don't-care
 
-The routed netlists are those of the layouts in the table of "Sorted QR
-layout by part", step 3's from its run with the tree built to 40 ps (its
-layout with the 53.8 ps tree proved in 25 s). The routed netlists of the second, failed layouts were
-proved as well (the loader in 109 s, step 0 in 142 s, step 1 in 332 s,
-step 2 in 240 s and step 3 in 123 s).
+A side run that tried the synthesized cut inside the rebuilt top ended
+undecided (exit 2, a difference under a guessed pairing of
+registers), while the routed cut in the same form proved. The make target
+proves the synthesized top from the unit's netlist instead, and we have not
+looked further into that run.
 
 Not run
 -------
 
-- ``make pnr`` in one call. Its steps were run one by one on the final RTL
-  (``make pnr-layout``, ``make pnr-equiv``, ``make qrd-pnr``,
-  ``make qrd-equiv`` and ``make pnr-netlist`` for both builds), with the QR
-  parts laid out from the netlist of ``make qrd-synth`` on the QR's final
-  RTL.
-- Layout of the top of ``jsd_qrd`` (tags, row stores and output), and of the
-  whole unit past global routing.
+- A passing ``make pnr`` call for the whole of either build on the final
+  RTL. The whole calls of both builds failed on QR step 2 alone, and the QR
+  and the dispatcher passed their own calls after their last changes
+  (section Layout results).
+- Layout of the whole QR as one unit past global routing. It is laid out
+  by part.
 - Hold timing in synthesis, which the synthesis tool does not check. Hold is
   only timed in layout.
-- ``make synth VARIANT=stream`` on the final RTL. Its one run was on the RTL
-  before this round's engine changes and the register in ``jsd_hbuf``.

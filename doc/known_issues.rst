@@ -44,14 +44,28 @@ Targets missed
 Layout
 ------
 
-* ``jsd_qrd`` is laid out by part: its loader and its four column steps
-  pass ``make qrd-pnr`` (every net routed, no router violation, no negative
-  slack at WC and BC, clock skew within 50 ps). The rest of the unit (tags,
-  row stores and output, about 59,000 cells and 80 macros) is not laid out,
-  because the flow cannot take a netlist whose steps are modules without a
-  layout view, and it is proved from its synthesized netlist only, with the
-  loader and the steps as boxes (``make qrd-equiv``). The whole unit was
+* ``make pnr`` has not passed in one call for the whole of either build on
+  the final RTL. The calls of both builds (``make pnr JOBS=3`` and ``make
+  pnr VARIANT=stream JOBS=3``, about 5,500 s each) laid out, proved and
+  tested every unit and QR part and failed only on QR step 2, which missed
+  hold at BC by 0.9 ps on paths from its column data ports into a buffer
+  macro. After the config gave the steps the 25 ps hold margin of
+  ``jsd_dma``, ``make pnr UNIT=jsd_qrd`` passed. The dispatcher's admission
+  changed after the two calls, and ``make pnr UNIT=jsd_disp`` passed in both
+  builds. The whole calls, about 90 minutes each, were not repeated after
+  those changes (Jungfrau-SD implementation, section Layout results).
+* The hold slack at BC is small in several layouts: 0.9 ps in ``jsd_hbuf``,
+  1.5 to 5.0 ps in QR steps 0 to 2 with the larger margin, 1.8 ps in
+  ``jsd_rob`` and 2.1 ps in the QR's top. These are paths from input ports
+  into macro data pins, whose hold time is 50 ps, and each depends on the
+  30 ps minimum input delay of the SDC.
+* ``jsd_qrd`` is laid out by part (its loader, its four column steps and
+  the rest of the unit cut out as its top), not whole. The whole unit was
   taken to global routing once, with no negative slack there.
+* The stream build's dispatcher was synthesized, laid out and proved with
+  the mm build's output beat width before ``make pnr`` learnt the
+  parameters that ``jsd_top`` gives a unit. The engines are laid out and
+  proved with the default ``ENGINE_ID`` only.
 * ``jsd_qrd_load`` misses by 67.2 ps on its norm sum when the QR is
   synthesized with its parts kept as modules (``make qrd-synth``). The
   loader's layout meets that path with +254.7 ps.
