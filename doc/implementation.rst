@@ -1039,7 +1039,11 @@ default branch in the RTL as a don't-care.
 cells, 199,019 registers, synthesized in 263 s) ran ``back_to_back`` in
 69 s and the reset check in 15 s. The one-engine stream top (875,503 cells,
 195,638 registers, synthesized in 327 s) ran ``back_to_back`` in 46 s and
-the reset check in 16 s, with all 7 control outputs known. NETLIST_DISP_NOTE
+the reset check in 16 s, with all 7 control outputs known. The later
+``make pnr UNIT=jsd_disp`` calls ran the same steps on the final RTL and
+passed: the mm top (895,041 cells, 199,022 registers, synthesized in 144 s)
+in 31 s and 8 s, and the stream top (874,788 cells, 195,655 registers,
+synthesized in 253 s) in 22 s and 3 s.
 The engine progress checker binds to internal engine state, which the
 netlist does not keep, so it is left out of the netlist test.
 
