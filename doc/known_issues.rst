@@ -9,23 +9,21 @@ Targets missed
 --------------
 
 * Timing at 360 MHz is not met by the full mm build in synthesis. ``make
-  synth`` on the final RTL reports -244.6 ps, with misses in nine of the
-  twelve engines (-22.5 to -244.6 ps, 824 endpoints) and in ``u_qrd``
-  (-68.8 ps on the norm sum of its loader). The worst engine paths run from
-  the context of S4 into the registers of ``jsd_llr`` (one engine), from the
-  R read into the child u sums of S2 (nine engines, down to -104.6 ps), and
-  from the S4 cost into the enumerator's level state. A run on the same
-  engine RTL before ``jsd_hbuf`` registered the QR result gave -120.6 ps
-  with other paths worst, so runs of nearly the same logic differ by about
-  120 ps. Every unit meets the clock alone (``make synth-units``: ``jsd_eng``
-  +65.9 ps, ``jsd_qrd`` +58.0 ps, every other unit +82.0 ps or more). The
-  full run's report gives each net a wire that grows with the area of the
-  whole netlist, which costs the engine paths about 150 ps against the unit
-  run (implementation notes, section Synthesis and layout timing). The
-  child u paths of the full run start at the read row register of the R
-  RAM wrapper, which selects nothing with one macro row but is not removed
-  in the full run; leaving that register out for one row is the next fix.
-  This was the second attempt of this round on these paths.
+  synth`` on the final RTL reports -213.4 ps, with misses in all twelve
+  engines (-17.4 to -213.4 ps, 832 endpoints) and in ``u_qrd`` (-130.9 ps
+  on the norm sum of its loader). The worst engine paths run from the S4
+  cost and context into the registers of ``jsd_llr``, from the R read into
+  the child u sums of S2, and from the S4 context, parent and cost into the
+  enumerator's level state. Runs of nearly the same logic differ by about
+  120 ps. Every unit meets the clock alone (``make synth-units``:
+  ``jsd_eng`` +65.9 ps, ``jsd_qrd`` +58.0 ps, every other unit +82.0 ps or
+  more), and every unit meets it in layout, which is the timing sign-off.
+  The full run's report gives each net a wire that grows with the area of
+  the whole netlist, which costs the engine paths about 150 ps against the
+  unit run (Jungfrau-SD implementation, section Synthesis and layout
+  timing). The child u paths start at the read row register of the R RAM
+  wrapper, which selects nothing with one macro row but is not removed in
+  the full run; leaving that register out for one row is the next fix.
 * The stream build's full synthesis (``make synth VARIANT=stream``) was run
   only on the RTL before this round's engine changes and the register in
   ``jsd_hbuf``: -314.8 ps, every miss inside the engines.
