@@ -355,12 +355,10 @@ that the synthesis report gives each net by the area of the whole netlist
 differ by about 120 ps (-244.6 ps and -120.6 ps before the last changes of
 ``jsd_csr`` and ``jsd_disp``, with other paths worst).
 
-The stream build (``make synth VARIANT=stream``, with ``SYNTH_THREADS=4``)
-has 2,762,063 cells, 513,637 registers and 442 macros, with a worst slack of
--314.8 ps in ``g_engine[8]`` from ``u_pen.s2_rank_i_r[2]`` to
-``u_pen.s3_step_r[68]``. It took 11 minutes and 9.1 GB, and was made on the
-RTL before ``jsd_hbuf`` registered the QR result and before the last two
-sets of engine changes. Per instance:
+The stream build (``make synth VARIANT=stream``, with ``SYNTH_THREADS=4``,
+on the final RTL) has 2,756,209 cells, 520,318 registers and 442 macros,
+with a worst slack of -146.7 ps in ``g_engine[2]`` from ``s4_parent_r[1]``
+to ``u_pen.level_r[2677]``, at 713 endpoints. Per instance:
 
 .. list-table::
    :header-rows: 1
@@ -371,56 +369,57 @@ sets of engine changes. Per instance:
      - Macros
      - Worst slack (ps)
    * - ``u_csr``
-     - 7,509
-     - 1,278
+     - 7,703
+     - 1,279
      - 1
-     - +684.2
+     - +580.0
    * - ``u_sif``
-     - 18,012
+     - 17,985
      - 4,668
      - 6
-     - +246.7
+     - -119.7
    * - ``u_hbuf``
-     - 15,200
-     - 2,244
+     - 26,805
+     - 6,079
      - 18
-     - +396.7
+     - +422.0
    * - ``u_qrd``
-     - 489,747
-     - 112,863
+     - 492,604
+     - 113,443
      - 145
-     - -87.2
+     - -9.9
    * - ``u_qhy``
-     - 79,569
+     - 78,946
      - 19,424
      - 8
-     - +225.4
+     - +239.1
    * - ``u_disp``
-     - 29,016
-     - 8,318
+     - 29,284
+     - 8,399
      - 0
-     - +186.0
+     - +160.0
    * - ``g_engine[*].u_eng`` (12)
-     - 2,046,305
-     - 350,508
+     - 2,026,309
+     - 352,692
      - 252
-     - -133.6 to -314.8
+     - -19.8 to -146.7
    * - ``u_rob``
-     - 75,004
+     - 74,876
      - 14,282
      - 12
-     - +165.6
+     - +135.3
    * - top level
-     - 1,701
+     - 1,697
      - 52
      - 0
-     - +232.0
+     - +98.7
 
-The engines miss by 133.6 to 314.8 ps on the same kinds of path as in the mm
-build, and ``g_engine[7]`` on the context into the key of ``jsd_llr``
-(``s4_ctx_r`` to ``u_llr.key_r``). ``u_qrd`` misses by 87.2 ps in this run,
-from ``u_load.partial_r`` to ``u_load.norm_r``, a path that keeps +151.3 ps
-when the unit is synthesized alone.
+Every engine misses, on the same kinds of path as in the mm build.
+``u_sif`` misses by 119.7 ps at 30 endpoints, from ``job_rd_r`` into
+``u_out.buf_r``, although it meets the clock alone (+223.7 ps, ``make
+synth-units VARIANT=stream``) and in layout (+280.0 ps), and an earlier full
+run on nearly the same RTL gave it +11.9 ps. ``u_qrd`` misses by 9.9 ps on
+the norm sum of its loader.
 
 Layout results
 --------------

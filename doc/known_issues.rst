@@ -24,9 +24,11 @@ Targets missed
   timing). The child u paths start at the read row register of the R RAM
   wrapper, which selects nothing with one macro row but is not removed in
   the full run; leaving that register out for one row is the next fix.
-* The stream build's full synthesis (``make synth VARIANT=stream``) was run
-  only on the RTL before this round's engine changes and the register in
-  ``jsd_hbuf``: -314.8 ps, every miss inside the engines.
+* The stream build's full synthesis (``make synth VARIANT=stream``) on the
+  final RTL reports -146.7 ps, with misses in all twelve engines, in
+  ``u_sif`` (-119.7 ps from ``job_rd_r`` into ``u_out.buf_r``, a unit that
+  meets the clock alone by +223.7 ps and in layout by +280.0 ps) and in
+  ``u_qrd`` (-9.9 ps).
 * Engine utilization in the stream build is 70.8% at the operating point
   (``make test VARIANT=stream TESTS=stream_util_4x4_16``, listed as known).
   The 64-bit input carries 16 beats per 4 vectors at 4x4 reuse 4, so at
