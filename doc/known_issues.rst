@@ -196,10 +196,6 @@ Weaknesses
   name, so a rename in the engine breaks the proof and the top-level tests.
 * The top-level tests run in the simulator with 12 engines and in Verilator
   only in the 2-engine coverage builds.
-* Two branches of ``jsd_sif_in`` are reachable but not reached by any test:
-  a hold in ``S_START`` behind 127 killed jobs whose input has not arrived,
-  and ``S_HEND`` waiting on the H register after a kill inside an H record
-  while the channel store holds ready low.
 * ``jsd_sif`` repeats the port list and some bookkeeping of ``jsd_dma``.
   They have not been factored into shared code.
 * ``stream_malformed_all_s70`` releases vectors of a killed job 93 cycles

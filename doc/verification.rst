@@ -872,12 +872,16 @@ machine or on 2 cores.
 Both builds
 ^^^^^^^^^^^
 
-``make coverage`` on the final tree, run as ``.ci/run`` runs it on 8
-cores, ran 260 tests: 255 passed, and the five that failed, all
-known, were the four rate tests of the mm list and
-``stream_reset_ring_access`` (see the known issues). It measured 2648 of
-2661 lines (99.5%) and 1367 of 1380 branches (99.1%), with ``jsd_sif`` at
-129 of 129 lines and 120 of 122 branches, and hit all 114 covergroup bins.
+``make coverage`` on the final tree, run by ``.ci/run`` on a clean clone
+on 8 cores, ran 275 tests: 271 passed, and the four that failed, all known,
+were the four rate tests of the mm list (see the known issues). It
+measured 2670 of 2683 lines (99.5%) and 1383 of 1394 branches (99.2%), with
+``jsd_sif`` at 132 of 132 lines and 124 of 124 branches, and hit all 114
+covergroup bins. Its 71 builds took 2,225 s together, the mm top 187 s and
+the stream top 168 s. The two branches of ``jsd_sif_in`` that earlier runs
+did not reach (below) are reached now, the hold in ``S_START`` by
+``stream_abort_before_input`` and the wait in ``S_HEND`` by
+``unit_sif_abort`` and ``unit_sif_malformed``.
 The table below is from the first run with the stream list (``make coverage
 JOBS=3 COV_TOP_BUILD_JOBS=1 COV_BUILD_JOBS=1``), before the engine split
 and the later checks, in which ``stream_abort_full`` and
@@ -915,19 +919,19 @@ code in the shared units (the ``JSD_STREAM`` parts of ``jsd_top``,
 ``jsd_csr`` and ``jsd_csr_ring``) is port wiring and constants, which carry
 no point.
 
-The two branches of ``jsd_sif`` not hit are both in the state decision of
-``jsd_sif_in``:
+In that first run, two branches of ``jsd_sif`` were not hit, both in the
+state decision of ``jsd_sif_in``:
 
 * The hold in ``S_START`` of a killed job while the skip count is at
   ``SKIP_MAX`` (127). The count rises by one for every killed or malformed
   job whose input has not ended, so it takes 127 such jobs with no input
-  arriving, which no test does. It can be reached, because a killed job may
+  arriving, which no test did then. It can be reached, because a killed job may
   retire before its input is discarded and the ring can then take more.
 * ``S_HEND`` waiting for the H register. The register is always free there
   after a job's last y record, so the wait needs a kill inside an H record,
   or a bad job right behind the end marker of the job before, while the
   channel store holds its ready low. The unit tests hold it low at random,
-  and neither case has come up.
+  and neither case had come up.
 
 The run took 32 minutes with three tests at a time and one compile job per
 build, on the 8-core machine under other work, and reused the stream
@@ -963,8 +967,8 @@ rule is a stream top-level test or a ``jsd_sif`` unit test passed in the
 2-engine build (``make coverage COV_BUILDS=stream TESTS=...``),
 ``stream_reset_ring_access`` included. ``jsd_sif`` measured 132 of 132
 lines and 124 of 124 branches there. The registers of the new check add
-three lines and two branches to the unit. The full run has not been
-repeated.
+three lines and two branches to the unit. The full run on the final tree
+is given above.
 
 Assertions
 ----------
