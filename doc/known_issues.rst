@@ -56,9 +56,10 @@ Layout
   those changes (Jungfrau-SD implementation, section Layout results).
 * The hold slack at BC is small in several layouts: 0.9 ps in ``jsd_hbuf``,
   1.5 to 5.0 ps in QR steps 0 to 2 with the larger margin, 1.8 ps in
-  ``jsd_rob`` and 2.1 ps in the QR's top. These are paths from input ports
-  into macro data pins, whose hold time is 50 ps, and each depends on the
-  30 ps minimum input delay of the SDC.
+  ``jsd_rob`` and 2.1 ps in the QR's top. In ``jsd_hbuf`` and step 2 these
+  are paths from input ports into macro data pins, whose hold time is
+  50 ps, and they depend on the 30 ps minimum input delay of the SDC. The
+  others were not traced.
 * ``jsd_qrd`` is laid out by part (its loader, its four column steps and
   the rest of the unit cut out as its top), not whole. The whole unit was
   taken to global routing once, with no negative slack there.
