@@ -80,17 +80,22 @@ module jsd_csr_tb
 
   // APB
   // Drives on the falling edge and samples on the rising edge.
-  task automatic apb(input logic write, input logic [11:0] addr, input logic [31:0] wdata,
-                     input logic [3:0] strb, output logic [31:0] rdata, output logic err);
-    int unsigned waits = 0;
-    // The setup phase starts on a falling edge.
-    if (clk) @(negedge clk);
+  task automatic drive_setup(input logic write, input logic [11:0] addr, input logic [31:0] wdata,
+                             input logic [3:0] strb);
     psel    = 1'b1;
     penable = 1'b0;
     pwrite  = write;
     paddr   = addr;
     pwdata  = wdata;
     pstrb   = write ? strb : 4'd0;
+  endtask
+
+  task automatic apb(input logic write, input logic [11:0] addr, input logic [31:0] wdata,
+                     input logic [3:0] strb, output logic [31:0] rdata, output logic err);
+    int unsigned waits = 0;
+    // The setup phase starts on a falling edge.
+    if (clk) @(negedge clk);
+    drive_setup(write, addr, wdata, strb);
     @(negedge clk);
     penable = 1'b1;
     forever begin
@@ -495,12 +500,7 @@ module jsd_csr_tb
     // before the unit enters reset. Its write must not land.
     wr(12'h800 + 12'd72, 32'h1111_2222);
     @(negedge clk);
-    psel    = 1'b1;
-    penable = 1'b0;
-    pwrite  = 1'b1;
-    paddr   = 12'h800 + 12'd72;
-    pwdata  = 32'hDEAD_BEEF;
-    pstrb   = 4'hF;
+    drive_setup(1'b1, 12'h800 + 12'd72, 32'hDEAD_BEEF, 4'hF);
     @(negedge clk);
     penable = 1'b1;
     @(posedge clk);
@@ -523,12 +523,7 @@ module jsd_csr_tb
     // must the access after the reset pick up the captured setup.
     wr(REG_IRQ_ENABLE, 32'd0);
     @(negedge clk);
-    psel    = 1'b1;
-    penable = 1'b0;
-    pwrite  = 1'b1;
-    paddr   = REG_IRQ_ENABLE;
-    pwdata  = 32'd7;
-    pstrb   = 4'hF;
+    drive_setup(1'b1, REG_IRQ_ENABLE, 32'd7, 4'hF);
     @(negedge clk);
     psel    = 1'b0;  // reset input low, PSEL gated
     penable = 1'b1;
@@ -559,13 +554,8 @@ module jsd_csr_tb
     // The block opens PSEL one edge before the unit leaves reset, so a setup
     // phase seen at that edge is taken.
     @(negedge clk);
-    rst_n   = 1'b0;
-    psel    = 1'b1;
-    penable = 1'b0;
-    pwrite  = 1'b1;
-    paddr   = REG_IRQ_ENABLE;
-    pwdata  = 32'd5;
-    pstrb   = 4'hF;
+    rst_n = 1'b0;
+    drive_setup(1'b1, REG_IRQ_ENABLE, 32'd5, 4'hF);
     @(negedge clk);
     rst_n   = 1'b1;
     penable = 1'b1;
