@@ -125,7 +125,7 @@ qrd-equiv:
 	    eval "module=\$$module_$$part parameters=\$$parameters_$$part netlist=\$$netlist_$$part"; \
 	    test -n "$$module" || { echo "qrd-equiv: no part $$part"; exit 1; }; \
 	    list=$(QRD_EQUIV_DIR)/$$part.f; \
-	    { echo "-f rtl/jsd_$(VARIANT).f"; for parameter in $$parameters; do echo "-G $$parameter"; done; } > $$list; \
+	    $(call equiv_file_list,$$parameters,$$list); \
 	    echo "equivalence of $$part ($$module $$parameters), $(NETLIST) netlist $$netlist"; \
 	    $(call equiv_design,$(QRD_EQUIV_DIR)/$$part,$$module,$$list,$$netlist,$(QRD_SYNTH_DIR)/stages) || status=1; \
 	    kind=$(NETLIST); \

@@ -15,6 +15,11 @@ pnr pnr-layout synth-units pnr-equiv: SYNTH_WRITE_STAGES = 1
 
 .PHONY: pnr-equiv pnr-netlist pnr-netlist-test pnr-netlist-reset
 
+# Shell: write to file $(2) the file list of a proof, the build's RTL with
+# the parameters $(1) (NAME=VALUE words). The QR proof by part uses it too.
+equiv_file_list = { echo "-f rtl/jsd_$(VARIANT).f"; for parameter in $(1); do \
+	echo "-G $$parameter"; done; } > $(2)
+
 pnr-equiv:
 	@case "$(NETLIST)" in both|routed|synth) ;; \
 	  *) echo "pnr-equiv: NETLIST must be both, routed or synth, not $(NETLIST)"; exit 1;; esac
@@ -27,8 +32,7 @@ pnr-equiv:
 	      netlist=$(call ROUTED_NETLIST,$$unit); \
 	    fi; \
 	    work=$(EQUIV_ROOT)/$$kind/$$unit; list=$(EQUIV_ROOT)/$$kind/$$unit.f; mkdir -p $(EQUIV_ROOT)/$$kind; \
-	    { echo "-f rtl/jsd_$(VARIANT).f"; for parameter in $(call unit_parameters,$$unit); do \
-	      echo "-G $$parameter"; done; } > $$list; \
+	    $(call equiv_file_list,$(call unit_parameters,$$unit),$$list); \
 	    echo "equivalence of $$unit, $$kind netlist $$netlist"; start=$$(date +%s); \
 	    $(call equiv_design,$$work,$$unit,$$list,$$netlist,$(SYNTH_DIR)/units/$$unit/stages) \
 	      || status=1; \
