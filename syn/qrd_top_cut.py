@@ -41,7 +41,7 @@ def bits(expression, widths):
 
 
 def read_netlist(path, top):
-    """Header lines, port declarations, body lines and instances of the top."""
+    """Port declarations, wire declarations and instances of the top."""
     lines = open(path).read().splitlines()
     if not lines or not lines[0].startswith(f"module {top}("):
         sys.exit(f"{path}: does not begin with module {top}")
@@ -77,11 +77,13 @@ def read_netlist(path, top):
             instances.append({"cell": cell, "name": name.strip(), "pins": pins, "text": text})
             index += 1
             continue
+        if line.startswith("  wire ["):
+            sys.exit(f"{path}:{index + 1}: a bus wire is not handled: {line[:80]}")
         if line.startswith("  wire "):
             body.append(line)
         elif line == "endmodule":
             break
-        elif line.strip() and not line.startswith("  wire"):
+        elif line.strip():
             sys.exit(f"{path}:{index + 1}: line not read: {line[:80]}")
         index += 1
     return ports, widths, instances, body
