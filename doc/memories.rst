@@ -129,6 +129,9 @@ A wrapper of ``ROWS`` x ``COLS`` tiles uses ``ROWS = ceil(DEPTH / macro
 depth)`` and ``COLS = ceil(WIDTH / macro width)``. The low address bits go to
 every tile. The high bits select a row of tiles, and only that row is enabled.
 The row of a read is registered and selects the read data one cycle later.
+A wrapper of one row has no such register, because its read data comes
+straight from the single row of tiles, and the register would only lengthen
+the read path.
 Write data is padded with zeros up to the tiled width, and the padding is
 dropped from the read data. A register file gets a write mask of all ones.
 

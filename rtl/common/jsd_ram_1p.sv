@@ -82,7 +82,6 @@ module jsd_ram_1p #(
     logic [FULL_ADDR_WIDTH-1:0] full_addr;
     logic [TILE_ADDR_WIDTH-1:0] tile_addr;
     logic [ROW_WIDTH-1:0] row;
-    logic [ROW_WIDTH-1:0] row_r;
     logic [PAD_WIDTH-1:0] wdata_pad;
     logic [PAD_WIDTH-1:0] rdata_row[ROW_CODES];
     logic [PAD_WIDTH-1:0] rdata_pad;
@@ -126,16 +125,25 @@ module jsd_ram_1p #(
     end
 
     // READ ROW SELECT
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        row_r <= '0;
-      end else if (i_en && !i_we) begin
-        row_r <= row;
+    // One row takes its read data straight from the tiles. A row register
+    // there would select nothing but still sit on the read path.
+    if (ROWS > 1) begin : g_row_select
+      logic [ROW_WIDTH-1:0] row_r;
+
+      always_ff @(posedge i_clk) begin
+        if (!i_rst_n) begin
+          row_r <= '0;
+        end else if (i_en && !i_we) begin
+          row_r <= row;
+        end
       end
+
+      assign rdata_pad = rdata_row[row_r];
+    end else begin : g_single_row
+      assign rdata_pad = rdata_row[0];
     end
 
-    assign rdata_pad = rdata_row[row_r];
-    assign o_rdata   = rdata_pad[WIDTH-1:0];
+    assign o_rdata = rdata_pad[WIDTH-1:0];
 
     if (PAD_WIDTH > WIDTH) begin : g_pad
       logic rdata_unused;

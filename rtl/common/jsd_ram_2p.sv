@@ -77,12 +77,10 @@ module jsd_ram_2p #(
     logic [FULL_ADDR_WIDTH-1:0] rd_full_addr;
     logic [FULL_ADDR_WIDTH-1:0] wr_full_addr;
     logic [ROW_WIDTH-1:0] rd_row;
-    logic [ROW_WIDTH-1:0] rd_row_r;
     logic [ROW_WIDTH-1:0] wr_row;
     logic [PAD_WIDTH-1:0] wr_data_pad;
     logic [PAD_WIDTH-1:0] rd_data_row[ROW_CODES];
     logic [PAD_WIDTH-1:0] rd_data_pad;
-
 
     if (ROWS > 1) begin : g_rows
       assign rd_row = rd_full_addr[FULL_ADDR_WIDTH-1:TILE_ADDR_WIDTH];
@@ -126,16 +124,25 @@ module jsd_ram_2p #(
     end
 
     // READ ROW SELECT
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        rd_row_r <= '0;
-      end else if (i_rd_en) begin
-        rd_row_r <= rd_row;
+    // One row takes its read data straight from the tiles. A row register
+    // there would select nothing but still sit on the read path.
+    if (ROWS > 1) begin : g_row_select
+      logic [ROW_WIDTH-1:0] rd_row_r;
+
+      always_ff @(posedge i_clk) begin
+        if (!i_rst_n) begin
+          rd_row_r <= '0;
+        end else if (i_rd_en) begin
+          rd_row_r <= rd_row;
+        end
       end
+
+      assign rd_data_pad = rd_data_row[rd_row_r];
+    end else begin : g_single_row
+      assign rd_data_pad = rd_data_row[0];
     end
 
-    assign rd_data_pad = rd_data_row[rd_row_r];
-    assign o_rd_data   = rd_data_pad[WIDTH-1:0];
+    assign o_rd_data = rd_data_pad[WIDTH-1:0];
 
     if (PAD_WIDTH > WIDTH) begin : g_pad
       logic rd_data_unused;
