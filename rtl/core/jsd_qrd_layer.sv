@@ -1,4 +1,4 @@
-// One CORDIC layer of a column step, the phase rotation or one level of the real rotation tree.
+// One CORDIC layer of a column step of the sorted QR.
 module jsd_qrd_layer
   import jsd_pkg::*;
   import jsd_qrd_pkg::*;
@@ -111,6 +111,7 @@ module jsd_qrd_layer
   logic signed [DIGITS-1:0][PROD_W-1:0] prod_r[ROWS][2];  // gain products, [row][re, im]
   logic [LANES-1:0] active_in;
   logic [LATENCY*LANES-1:0] overflow;
+  logic [LATENCY*LANES-1:0] pivot_pair_set;  // read by an assertion
 
   // An inactive row holds zeros, and zeros rotate to zeros, so only a tree
   // lane with one active row needs to be held.
@@ -195,6 +196,7 @@ module jsd_qrd_layer
         end
       end
       assign overflow[s*LANES+:LANES] = '0;
+      assign pivot_pair_set[s*LANES+:LANES] = '0;
 
     end else if (s < G1) begin : g_iter
       // ITERATIONS
@@ -250,11 +252,8 @@ module jsd_qrd_layer
 
         assign overflow[s*LANES+l] = valid_in && lane_on[l] && !(&ok);
 
-        if (!PHASE) begin : g_pivot_zero
-          a_pivot_pair_zero :
-          assert property (@(posedge i_clk) disable iff (!i_rst_n)
-              valid_in && lane_pivot[l] && lane_on[l] |-> lane_in[PAIRS-1] == '0);
-        end
+        assign pivot_pair_set[s*LANES+l] = !PHASE && valid_in && lane_pivot[l] && lane_on[l]
+            && lane_in[PAIRS-1] != '0;
       end
 
       always_comb begin
@@ -279,6 +278,7 @@ module jsd_qrd_layer
       assign unused_control = ^{valid_in, pivot_in, lane_pivot, lane_on};
       assign col_nxt = col_in;
       assign overflow[s*LANES+:LANES] = '0;
+      assign pivot_pair_set[s*LANES+:LANES] = '0;
 
       always_ff @(posedge i_clk) begin
         for (int r = 0; r < ROWS; r++) begin
@@ -314,6 +314,7 @@ module jsd_qrd_layer
         end
       end
       assign overflow[s*LANES+:LANES] = '0;
+      assign pivot_pair_set[s*LANES+:LANES] = '0;
     end
 
     always_ff @(posedge i_clk) begin
@@ -387,5 +388,8 @@ module jsd_qrd_layer
   // ASSERTIONS
   a_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) overflow == '0);
+
+  a_pivot_pair_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pivot_pair_set == '0);
 
 endmodule

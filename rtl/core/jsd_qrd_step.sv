@@ -1,4 +1,4 @@
-// One physical column step of the sorted QR: two buffers, pivot, phase rotation, rotation tree, downdate.
+// One physical column step of the sorted QR.
 module jsd_qrd_step
   import jsd_pkg::*;
   import jsd_qrd_pkg::*;
@@ -578,18 +578,10 @@ module jsd_qrd_step
 
   if (HAS_NEXT) begin : g_next_data
     assign o_col_data = down_rest_r[NEXT_ROWS-1:0];
-
-    // The row above the next step's lanes is outside every matrix sent on.
-    a_next_rows_fit :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        o_col_valid |-> down_rest_r[REST_ROWS-1:NEXT_ROWS] == '0);
   end else begin : g_no_next
     logic unused_next;
     assign unused_next = ^{i_next_free_cols, i_next_free_hdrs};
     assign o_col_data  = '0;
-
-    a_nothing_sent_on :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_col_valid && !o_reserve);
   end
 
   // ASSERTIONS
@@ -618,5 +610,15 @@ module jsd_qrd_step
   a_sideband_aligned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       done_valid |-> layer_pivot[LEVELS+1] == done_side.pivot);
+
+  if (HAS_NEXT) begin : g_next_check
+    // The row above the next step's lanes is outside every matrix sent on.
+    a_next_rows_fit :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_col_valid |-> down_rest_r[REST_ROWS-1:NEXT_ROWS] == '0);
+  end else begin : g_last_check
+    a_nothing_sent_on :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_col_valid && !o_reserve);
+  end
 
 endmodule
