@@ -116,7 +116,7 @@ module jsd_qrd_load
   logic                              place_bank_r;
   logic      [ NT_W-1:0]             place_nt_r;
   logic      [ NT_W-1:0]             place_nr_r;
-  logic      [      3:0][WORD_W-1:0] place_data_r;
+  logic      [WORDS-1:0][WORD_W-1:0] place_data_r;
   logic      [WORDS-1:0]             place_used_r;
   position_t [WORDS-1:0]             place_pos_r;
   position_t [WORDS-1:0]             first_pos;

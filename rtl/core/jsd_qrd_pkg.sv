@@ -72,8 +72,9 @@ package jsd_qrd_pkg;
     logic [STREAM_W-1:0] stream;
   } jsd_qrd_side_t;
 
-  // ONE ROW OF THE RESULT, WRITTEN BY THE STEP OF THAT ROW. Later steps
-  // still swap columns, so R is kept by stream and placed at the output.
+  // RESULT ROW
+  // Each row is written by the step of that row. Later steps still swap
+  // columns, so R is kept by stream and placed at the output.
   typedef struct packed {
     logic                   singular;
     logic [STREAM_W-1:0]    perm;
