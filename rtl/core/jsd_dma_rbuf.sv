@@ -27,6 +27,7 @@ module jsd_dma_rbuf
   localparam int unsigned HELD_W = $clog2(LAND_BLOCKS + 1);
   localparam int unsigned STORED_W = $clog2(LAND_HELD_MAX * BURST_MAX + 1);
   localparam int unsigned RAM_DEPTH = LAND_BLOCKS * BURST_MAX;
+  localparam int unsigned QUEUE_COUNT_W = $clog2(LAND_HELD_MAX + 1);
 
   // BLOCK POOL
   logic [LAND_BLOCKS-1:0] free_r;
@@ -83,19 +84,19 @@ module jsd_dma_rbuf
   // BLOCKS IN ISSUE ORDER
   // Each stream keeps two queues of its blocks. The landing queue is
   // popped by the burst's last beat, the read queue by its last read.
-  logic           [1:0] land_valid;
-  jsd_dma_block_t [1:0] land_head;
-  logic           [1:0] read_valid;
-  jsd_dma_block_t [1:0] read_head;
-  logic           [1:0] write;
-  logic           [1:0] grant;
-  logic           [1:0] read_last;
+  logic           [1:0]                    land_valid;
+  jsd_dma_block_t [1:0]                    land_head;
+  logic           [1:0]                    read_valid;
+  jsd_dma_block_t [1:0]                    read_head;
+  logic           [1:0]                    write;
+  logic           [1:0]                    grant;
+  logic           [1:0]                    read_last;
+  logic           [1:0]                    land_room;
+  logic           [1:0]                    read_room;
+  logic           [1:0][QUEUE_COUNT_W-1:0] read_count;
 
   for (genvar s = 0; s < 2; s++) begin : g_queue
-    logic [$clog2(LAND_HELD_MAX + 1)-1:0] land_count;
-    logic [$clog2(LAND_HELD_MAX + 1)-1:0] read_count;
-    logic                                 land_room;
-    logic                                 read_room;
+    logic [QUEUE_COUNT_W-1:0] land_count;
 
     jsd_fifo #(
         .WIDTH($bits(jsd_dma_block_t)),
@@ -104,7 +105,7 @@ module jsd_dma_rbuf
         .i_clk       (i_clk),
         .i_rst_n     (i_rst_n),
         .i_push_valid(i_alloc[s]),
-        .o_push_ready(land_room),
+        .o_push_ready(land_room[s]),
         .i_push_data (block_in),
         .o_pop_valid (land_valid[s]),
         .i_pop_ready (write[s] && i_wr_last),
@@ -119,26 +120,18 @@ module jsd_dma_rbuf
         .i_clk       (i_clk),
         .i_rst_n     (i_rst_n),
         .i_push_valid(i_alloc[s]),
-        .o_push_ready(read_room),
+        .o_push_ready(read_room[s]),
         .i_push_data (block_in),
         .o_pop_valid (read_valid[s]),
         .i_pop_ready (grant[s] && read_last[s]),
         .o_pop_data  (read_head[s]),
-        .o_count     (read_count)
+        .o_count     (read_count[s])
     );
 
     // UNUSED
     logic unused;
 
-    assign unused = ^{land_count, read_count};
-
-`ifndef SYNTHESIS
-    a_queue_room :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc[s] |-> land_room && read_room);
-
-    a_read_count :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(read_count) == 32'(held_r[s]));
-`endif
+    assign unused = ^{land_count, read_count[s]};
   end
 
   // POINTERS
@@ -274,6 +267,13 @@ module jsd_dma_rbuf
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(grant));
 
   for (genvar s = 0; s < 2; s++) begin : g_check
+    a_queue_room :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_alloc[s] |-> land_room[s] && read_room[s]);
+
+    a_read_count :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(read_count[s]) == 32'(held_r[s]));
+
     a_write_has_block :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) write[s] |-> land_valid[s]);
 
