@@ -1,4 +1,4 @@
-// Output write engine: packs chunks into beats and bursts, and retires jobs on their responses.
+// Output write engine of the mm build.
 module jsd_dma_wr
   import jsd_pkg::*;
   import jsd_dma_pkg::*;
