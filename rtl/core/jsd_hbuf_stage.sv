@@ -94,7 +94,7 @@ module jsd_hbuf_stage
         in_matrix_nxt = !i_hbeat.last;
         if (i_hbeat.last) begin
           if (i_killed[i_hbeat.job]) begin
-            // killed job, drop the whole matrix
+            // whole matrix of a killed job
             wr_ptr_nxt   = commit_ptr_r;
             o_drop_valid = 1'b1;
             o_drop_slot  = i_hbeat.slot;
