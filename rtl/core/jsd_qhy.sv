@@ -505,10 +505,12 @@ module jsd_qhy
     end
   end
 
-  // ASSERTIONS
+  // UNUSED
   logic unused_counts;
+
   assign unused_counts = ^{ybuf_count, ahead_count};
 
+  // ASSERTIONS
   a_yrec_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_yrec_valid && !o_yrec_ready && run_r |=> i_yrec_valid && $stable(

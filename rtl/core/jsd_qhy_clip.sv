@@ -1,4 +1,4 @@
-// Metric clip C = min(MAX, ceil(clip 2^t / sigma2inv)) by radix-4 long division.
+// Metric-domain clip of a vector by radix-4 long division.
 module jsd_qhy_clip
   import jsd_pkg::*;
 #(
