@@ -7,7 +7,6 @@ import hashlib
 import os
 import shlex
 import subprocess
-import sys
 import time
 from pathlib import Path
 
@@ -21,61 +20,41 @@ def parse_param(text):
 
 # The build key holds the text of every source, so that a changed file gets a
 # build of its own instead of an earlier one under the same names.
-def source_files(sources):
-    files = []
+def source_digest(sources):
+    digest = hashlib.sha1()
     pending = list(sources)
     while pending:
         item = pending.pop(0)
+        files = [] if item.startswith("-") else [Path(item)]
         if item == "-f" and pending:
-            listed = Path(pending.pop(0))
-            files.append(listed)
-            for raw in listed.read_text().splitlines():
+            files = [Path(pending.pop(0))]
+            for raw in files[0].read_text().splitlines():
                 line = raw.split("//", 1)[0].strip()
                 if line.startswith("-f "):
                     pending[:0] = ["-f", line[3:].strip()]
                 elif line and not line.startswith(("+", "-", "#")):
                     files.append(Path(line))
         elif item.startswith("-I"):
-            files.extend(sorted(Path(item[2:]).glob("*.svh")))
-        elif not item.startswith("-"):
-            files.append(Path(item))
-    return files
-
-
-def source_digest(sources):
-    digest = hashlib.sha1()
-    for path in source_files(sources):
-        digest.update(str(path).encode() + b"\0")
-        digest.update(path.read_bytes() if path.is_file() else b"missing")
+            files = sorted(Path(item[2:]).glob("*.svh"))
+        for path in files:
+            text = path.read_bytes() if path.is_file() else b"missing"
+            digest.update(str(path).encode() + b"\0" + text)
     return digest.digest()
 
 
-# The first test that needs a build makes it under a lock while the others
-# wait. A failed build leaves no stamp, so the next test tries again.
-def build(args, build_dir, params, sources):
-    stamp = build_dir / "built"
+def build(command, build_dir, top):
     log_path = build_dir / "build.log"
-    build_dir.mkdir(parents=True, exist_ok=True)
-    with open(build_dir / "lock", "w") as lock:
-        fcntl.flock(lock, fcntl.LOCK_EX)
-        if stamp.exists():
-            return
-        command = shlex.split(args.build_command) + [
-            "-j", str(args.build_jobs), "-Mdir", str(build_dir / "obj"),
-            "--top-module", args.top,
-        ] + [f"-G{name}={value}" for name, value in params] + sources
-        start = time.monotonic()
-        with open(log_path, "w") as log:
-            log.write(" ".join(shlex.quote(c) for c in command) + "\n")
-            log.flush()
-            code = subprocess.call(command, stdout=log, stderr=subprocess.STDOUT,
-                                   stdin=subprocess.DEVNULL)
-        seconds = time.monotonic() - start
-        if code != 0:
-            sys.stdout.write(log_path.read_text(errors="replace")[-20000:])
-            raise SystemExit(f"cov_run: build of {args.top} failed ({code}), log {log_path}")
-        stamp.write_text(f"{seconds:.0f}\n")
-        print(f"cov_run: built {args.top} in {seconds:.0f} s", flush=True)
+    start = time.monotonic()
+    with open(log_path, "w") as log:
+        log.write(" ".join(shlex.quote(c) for c in command) + "\n")
+        log.flush()
+        code = subprocess.call(command, stdout=log, stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL)
+    seconds = time.monotonic() - start
+    if code != 0:
+        print(log_path.read_text(errors="replace")[-20000:], end="")
+        raise SystemExit(f"cov_run: build of {top} failed ({code}), log {log_path}")
+    (build_dir / "built").write_text(f"{seconds:.0f}\n")
+    print(f"cov_run: built {top} in {seconds:.0f} s", flush=True)
 
 
 def main():
@@ -83,8 +62,7 @@ def main():
     parser.add_argument("--builds", required=True, help="folder of the shared builds")
     parser.add_argument("--build-command", required=True)
     parser.add_argument("--build-jobs", type=int, default=2)
-    parser.add_argument("--top-build-jobs", type=int, default=4,
-                        help="compile jobs of the top-level build, the longest of the run")
+    parser.add_argument("--top-build-jobs", type=int, default=4, help="jobs of a top-level build")
     parser.add_argument("--top", required=True)
     parser.add_argument("--param", action="append", default=[])
     parser.add_argument("--default-param", action="append", default=[],
@@ -104,32 +82,31 @@ def main():
     # The top-level testbenches take their test file as a plusarg here, so
     # that every test of a build shares one model.
     top_level = args.top in ("jsd_tb_top", "jsd_tb_stream_top")
-    params = []
-    for text in args.param:
-        name, value = parse_param(text)
-        if top_level and name == "TEST_FILE":
-            plusargs.append(f"+test={value}")
-        else:
-            params.append((name, value))
-    for text in args.default_param:
-        top, _, assignment = text.partition(":")
-        name, value = parse_param(assignment)
-        if top == args.top and name not in {n for n, _ in params}:
-            params.append((name, value))
-    params.sort()
+    params = dict(parse_param(text) for text in args.param)
+    if top_level and "TEST_FILE" in params:
+        plusargs.append(f"+test={params.pop('TEST_FILE')}")
+    for top, _, assignment in (text.partition(":") for text in args.default_param):
+        if top == args.top:
+            params.setdefault(*parse_param(assignment))
+    params = [f"{name}={value}" for name, value in sorted(params.items())]
 
-    key = "\n".join([args.build_command, args.top] + [f"{n}={v}" for n, v in params] + sources)
+    key = "\n".join([args.build_command, args.top] + params + sources)
     digest = hashlib.sha1(key.encode() + source_digest(sources)).hexdigest()[:12]
     build_dir = Path(args.builds) / f"{args.top}_{digest}"
-    if top_level:
-        args.build_jobs = args.top_build_jobs
-    build(args, build_dir, params, sources)
+    build_dir.mkdir(parents=True, exist_ok=True)
 
-    work = Path(args.work)
-    work.mkdir(parents=True, exist_ok=True)
-    data = work / "coverage.dat"
-    if data.exists():
-        data.unlink()
+    # The first test that needs a build makes it under a lock while the others
+    # wait. A failed build leaves no stamp, so the next test tries again.
+    with open(build_dir / "lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        if not (build_dir / "built").exists():
+            jobs = args.top_build_jobs if top_level else args.build_jobs
+            build(shlex.split(args.build_command) + ["-j", str(jobs), "-Mdir", str(build_dir / "obj"),
+                  "--top-module", args.top] + [f"-G{p}" for p in params] + sources, build_dir, args.top)
+
+    data = Path(args.work) / "coverage.dat"
+    data.parent.mkdir(parents=True, exist_ok=True)
+    data.unlink(missing_ok=True)
     command = [str(build_dir / "obj" / f"V{args.top}"), f"+verilator+seed+{args.seed}",
                f"+verilator+rand+reset+{args.rand_reset}", f"+verilator+coverage+file+{data}"] + plusargs
     print(" ".join(shlex.quote(c) for c in command), flush=True)
