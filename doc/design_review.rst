@@ -49,7 +49,9 @@ First review
        and only when no older unreleased vector has a later deadline.
      - The latency-bound checker runs on every vector of every top-level
        test. ``top_back_to_back`` puts a budget-1024 job ahead of a
-       budget-32 job. ``jsd_disp`` asserts in-order allocation.
+       budget-32 job. ``a_disp_alloc_in_order`` and
+       ``a_disp_grant_in_order`` of ``jsd_disp`` are proved to depth 18
+       (``make formal_disp_bmc18``) and run in ``sva_disp``.
    * - R4. nt=2 nr=2 4096-QAM LLR output, budget 2, reuse 16: the output runs
        at about 0.44 to 0.59 vectors per cycle and the ROB fills, so a new
        vector has about 63 records ahead of it, 107 to 143 cycles of output
@@ -94,10 +96,13 @@ First review
      - medium
      - next[i] = A(i) and A(i-1) with off-grid neighbours alive, in the RTL,
        the model and the proofs.
-     - The hand-worked level in ``model_selftest`` and in the engine tests,
-       the simulation assertion ``a_removed_not_returned`` of ``jsd_pen``,
-       and the staircase proof (Jungfrau-SD formal proofs, section
-       Properties).
+     - The hand-worked level in ``model_selftest`` and in ``unit_eng``
+       and ``sva_eng`` (corner cases of their small set), the simulation
+       assertion ``a_removed_not_returned`` of ``jsd_pen``, and
+       ``a_pen_staircase_safe`` and ``a_pen_next_pair``, proved in full at
+       4-QAM (``make formal_pen_qam4``) and to depth 10 at 16-QAM and mixed
+       orders (``make formal_pen_bmc10_qam16``,
+       ``make formal_pen_bmc10_mixed``).
    * - R9. The stream build carries at most one 64-bit beat per cycle, 0.25
        vectors per cycle at 4x4 reuse 4, so it can never queue 48 vectors at
        the operating point.
@@ -176,7 +181,9 @@ Second review
        goes to the LLR scaling, where it cancels.
      - ``model_selftest`` measures a worst residual of 0.38 x 2^-12 over
        random, full-scale and small-scale (components about 32) channels.
-       The QR unit tests measure 2^-13.4 on the RTL's outputs.
+       ``unit_qrd``, ``unit_qrd_s2``, ``unit_qrd_rate4x4``,
+       ``unit_qrd_rate8x8`` and ``unit_qrd_reset`` fail on a residual of
+       the RTL's own R and Q^H above 2^-12, and measured 2^-13.4.
    * - S6. 8x8 4096-QAM LLR, budget 128, 48 idle contexts: the 48th vector
        is granted at about cycle 141 with 282 output beats ahead, which fit
        its window if draining started at the grant. Nothing can leave before
@@ -186,9 +193,10 @@ Second review
      - A grant is made only if the latest search end among the vector and
        every older unreleased one, plus the transfer of every unsent result
        up to and including its own, falls within its deadline.
-     - The directed case runs in the ``jsd_disp`` unit tests. Every vector
-       leaves at least 21 cycles inside its bound, while the same test with
-       admission switched off in a copy misses by up to 154 cycles.
+     - ``unit_disp_burst`` runs the directed case and fails any vector
+       past its bound. Every vector leaves at least 21 cycles inside its
+       bound, while the same test with admission switched off in a copy
+       misses by up to 154 cycles.
 
 Landing buffer change
 ---------------------
@@ -223,8 +231,9 @@ only, without the RTL.
      - Each stream can always take 8 blocks. H is read only for groups
        that hold a slot, so its data can always leave, and y keeps its own
        8 blocks to catch up.
-     - No test drives y to the full pool. ``unit_dma_stress`` (one slot,
-       40% ready) and the top-level tests run with y ahead of H.
+     - Not covered: no test drives y to the full pool, so the reserve of
+       8 blocks for H is never what lets H land. ``unit_dma_stress`` (one
+       slot, 40% ready) and the top-level tests run with y ahead of H.
    * - L3. 8 reserved and 8 shared blocks taken first come: at the start
        of a 4x4 reuse-4 job y takes the shared blocks before H has its
        first groups, then waits, and H stays at 8 blocks until y drains.
@@ -352,8 +361,9 @@ document only.
        with the output ready. The buffers were later sized at 128 columns
        and 16 headers, once the stages held one iteration ("Sorted QR
        (jsd_qrd)", section Cycle budget).
-     - ``qrd_bringup_rate8x8`` prints the largest back-to-back latency. No
-       test reads the buffer occupancy, which is internal.
+     - ``qrd_bringup_rate8x8`` checks 32 cycles per matrix back to back
+       and prints the largest latency, which no test bounds. No test reads
+       the buffer occupancy, which is internal.
    * - Q5. Reset one cycle into a second part on step 0: if only counters
        and tags were reset, the ten columns in the layers would still be
        written into the next buffer and into a row store at a freed tag.
@@ -424,7 +434,9 @@ the document and a unit test now reaches the case.
      - The document gives one: two claimed and two marked, at most four.
        The counter bound in the RTL was lowered from 8 to 4 to match.
      - ``a_claims_bound``, ``a_drops_one_job`` and
-       ``a_flight_claimed_or_dropped`` in every ``jsd_qhy`` test.
+       ``a_flight_claimed_or_dropped`` run in every test that contains
+       ``jsd_qhy``: the ``unit_qhy`` rows of the mm list (``unit_qhy`` to
+       ``unit_qhy_sweep_2x2``) and every top-level test.
    * - Q6. The 4x4 reuse-1 figure (0.129) lies above the QR rate (0.125),
        so its window was not in steady state and did not show the QR at
        8 cycles per matrix.
@@ -559,8 +571,10 @@ was written in RTL.
        (``a_up_rank_late``). The document names the selection-cycle output
        and its use.
      - ``sva_eng`` and every engine unit test run the assertion. Mutant
-       M35 holds the S3 copy of the diagonal, ``unit_eng`` kills it, and
-       ``a_up_rank_late`` fires on it in both simulators (probe P6).
+       M35 holds the S3 copy of the diagonal, ``unit_eng`` kills it
+       (``make mutants``), and
+       ``a_up_rank_late`` fires on it in both simulators (probe P6 of
+       ``dv/mutants/probe.py``).
    * - E9. Soft output, Nt = 2, C = MAX: a leaf with T = 40 replaces x_ML
        of T = 100. If S5 took x_ML and λ_ML as S4 leaves them, the bits that
        differ would keep λ̄ = MAX or get 40, where the specification gives
