@@ -98,12 +98,15 @@ A scenario is a text file, one statement per line, '#' starts a comment.
     bursts sent), aborted (jobs), apb_waits (APB wait states),
     reset_access_held (accesses up in the cycle the reset fell and in the one
     after), reset_access_waiting (accesses in their access phase waiting for
-    PREADY when the reset fell). The stream build has inflight, aborted,
-    apb_waits and both reset_access points, and also null_close (packets
-    closed by a null beat), in_stalls and out_stalls (cycles with a beat
-    offered and not taken), reset_in_busy and reset_out_busy (resets inside a
-    job's input or an open packet) and held_in_reset (cycles an input beat
-    was offered in reset).
+    PREADY when the reset fell), end_run (the longest run of jobs without
+    vectors, bad or killed before any, between two jobs whose vectors were in
+    flight together) and end_run_checked (first vectors queued behind a run
+    of two or more, with no held cycle in their window). The stream build
+    has inflight, aborted, apb_waits and both reset_access and end_run
+    points, and also null_close (packets closed by a null beat), in_stalls
+    and out_stalls (cycles with a beat offered and not taken), reset_in_busy
+    and reset_out_busy (resets inside a job's input or an open packet) and
+    held_in_reset (cycles an input beat was offered in reset).
 ``stall period=P length=L count=N [hold=w|b|wb]``
     Ring the jobs so far and hold the output path in the first L cycles of
     each of N periods of P cycles, from the next aligned block of four. P and
@@ -224,10 +227,11 @@ ID_VALUE = 0x4A534400
 RESP = {"slverr": 2, "decerr": 3}
 EXHAUSTIVE_LIMIT = 1 << 22
 COVER_POINTS = ("inflight", "out_rd", "out_wr", "slow_reads", "id_switches", "rd_err", "wr_err",
-                "aborted", "apb_waits", "reset_access_held", "reset_access_waiting")
+                "aborted", "apb_waits", "reset_access_held", "reset_access_waiting", "end_run",
+                "end_run_checked")
 STREAM_COVER_POINTS = ("inflight", "aborted", "apb_waits", "null_close", "in_stalls",
                        "out_stalls", "reset_in_busy", "reset_out_busy", "held_in_reset",
-                       "reset_access_held", "reset_access_waiting")
+                       "reset_access_held", "reset_access_waiting", "end_run", "end_run_checked")
 MALFORM_KINDS = ("kind", "sc", "early", "late", "missing", "extra")
 Y_RMS = 4096  # rms of y per component, 18 dB below full scale
 

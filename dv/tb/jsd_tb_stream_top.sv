@@ -242,6 +242,8 @@ module jsd_tb_stream_top
       "held_in_reset":  value = u_source.held_in_reset;
       "reset_access_held": value = reset_access_held;
       "reset_access_waiting": value = reset_access_waiting;
+      "end_run":        value = u_trace.max_run;
+      "end_run_checked": value = u_trace.run_checked;
       default: begin
         value = 0;
         return 1'b0;

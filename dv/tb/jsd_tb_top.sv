@@ -515,6 +515,8 @@ module jsd_tb_top
       "h_wait_full":   value = max_h_wait_full;
       "reset_access_held": value = reset_access_held;
       "reset_access_waiting": value = reset_access_waiting;
+      "end_run":       value = u_trace.max_run;
+      "end_run_checked": value = u_trace.run_checked;
       default: begin
         value = 0;
         return 1'b0;

@@ -24,6 +24,7 @@ module jsd_tb_trace
     int unsigned     job;      // index into the registry
     int unsigned     sc;
     longint unsigned cycle;
+    int unsigned     run;      // jobs without vectors just ahead, if queued behind a record
   } vec_t;
 
   vec_t            inflight[$];
@@ -48,6 +49,20 @@ module jsd_tb_trace
   longint unsigned exempt_worst;     // their largest latency
   int unsigned     checked_after;    // vectors checked against the bound with stretches set
   longint unsigned worst_clear[int unsigned];  // per budget, over the windows without one
+
+  // RUNS OF JOBS WITHOUT VECTORS
+  // Bad jobs and jobs killed before any vector leave only end markers, so a
+  // run of them puts that many markers between the records of the jobs
+  // around it. A first vector dispatched while a vector of an earlier job is
+  // still unreleased is queued behind such a run, and is followed here. A run
+  // of two puts three markers there, as many as the admission's backlog
+  // carries, and longer runs are printed and counted from there on.
+  localparam int unsigned RUN_SHOWN = 2;
+  int unsigned     queued_firsts;    // first vectors dispatched behind an unreleased vector
+  int unsigned     max_run;          // longest run ahead of a queued first vector
+  int unsigned     run_firsts;       // queued first vectors behind RUN_SHOWN or more
+  int unsigned     run_checked;      // of those, checked against the bound
+  longint unsigned worst_run[int unsigned];  // per budget, their worst checked latency
 
   // Latency bound of a bounded budget
   function automatic longint unsigned bound_of(int unsigned budget);
@@ -106,6 +121,17 @@ module jsd_tb_trace
       fail($sformatf("dispatch of job %0d subcarrier %0d out of order", entry, sc));
       return;
     end
+    v.run = 0;
+    if (j != disp_job && disp_job >= 0 && inflight.size() != 0) begin
+      v.run = j - disp_job - 1;
+      queued_firsts++;
+      if (v.run > max_run) max_run = v.run;
+      if (v.run >= RUN_SHOWN) begin
+        run_firsts++;
+        $display("trace: job %0d subcarrier %0d dispatched at cycle %0d behind %0d unreleased vectors and %0d jobs without vectors",
+                 entry, sc, cycle, inflight.size(), v.run);
+      end
+    end
     disp_job = j;
     jobs().list[j].disp_count++;
     v.job   = j;
@@ -139,6 +165,12 @@ module jsd_tb_trace
       if (latency > max_latency) max_latency = latency;
       if (!worst_latency.exists(budget) || latency > worst_latency[budget])
         worst_latency[budget] = latency;
+      if (v.run >= RUN_SHOWN && !meets_held(v.cycle, v.cycle + bound_of(budget))) begin
+        run_checked++;
+        if (!worst_run.exists(budget) || latency > worst_run[budget]) worst_run[budget] = latency;
+        $display("trace: job %0d subcarrier %0d, queued behind a run of %0d, left %0d cycles after dispatch, bound %0d",
+                 entry, sc, v.run, latency, bound_of(budget));
+      end
       // The bound covers the vectors of jobs that are not killed, so a late
       // release is judged by late_check once the job's status is known.
       if (held_first.size() != 0 && !meets_held(v.cycle, v.cycle + bound_of(budget))) begin
@@ -233,6 +265,11 @@ module jsd_tb_trace
     foreach (worst_clear[budget])
       $display("trace: budget %0d, worst latency %0d cycles with no held stretch in the window",
                budget, worst_clear[budget]);
+    $display("trace: %0d first vectors queued behind an earlier job, longest run of jobs without vectors ahead of one %0d, %0d behind runs of %0d or more, %0d of them checked against the bound",
+             queued_firsts, max_run, run_firsts, RUN_SHOWN, run_checked);
+    foreach (worst_run[budget])
+      $display("trace: budget %0d, worst latency %0d cycles behind runs of %0d or more", budget,
+               worst_run[budget], RUN_SHOWN);
   end
 
   always @(posedge i_clk) begin
