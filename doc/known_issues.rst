@@ -153,8 +153,12 @@ Weaknesses
   build (bad jobs, or jobs killed before any vector) is charged in full in
   the admission's release bound but only three in its backlog, so after an
   output stall such a run can let a vector leave later than 4 x budget +
-  64 cycles. This was found by reading the admission, and no test builds
-  such a run while the output is held.
+  64 cycles. This was found by reading the admission. The tests with runs
+  of bad and killed jobs under a held output (Jungfrau-SD verification,
+  section Runs of jobs without vectors) meet the bound in both builds, but
+  in them a job's first vector was never queued behind a run of three or
+  more, so the case has not been reached. ``stream_result_bus_hold_end_run_long``
+  asks for it and is listed as known.
 * Synthesis and layout time the same paths up to about 550 ps apart, in
   both directions (Jungfrau-SD implementation, section Synthesis and layout
   timing). Both read the same cells and agree without wires. Layout

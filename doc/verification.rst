@@ -675,6 +675,71 @@ What they showed:
   ``stream_result_bus_hold_gap`` passed with 95. ``make coverage`` runs all
   ten on the fixed RTL.
 
+Runs of jobs without vectors
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A bad job, or a job killed before any of its vectors, leaves only an end
+marker in the reorder buffer. The admission's backlog carries up to three
+end markers in a row (Jungfrau-SD microarchitecture, section Admission), so
+a run of three or more such jobs between two jobs whose vectors are in
+flight together is not charged in full there (see the known issues). The
+trace checker looks for this case. At the first dispatch of a job, while a
+vector of an earlier job is still unreleased, it counts the registered jobs
+between the two (the run). It prints every such dispatch behind a run of
+two or more with its latency, and gives the longest run (``end_run``) and
+the number of those vectors with no held cycle in their window
+(``end_run_checked``) as cover figures.
+
+The tests below pair a job of 128 subcarriers with one of 32 and put a run
+between them. The output is held over the first job only, so the second job
+starts while its backlog drains and its first vectors are admitted behind
+the last records of the first job and the end markers of the run. Runs of
+two give three end markers, as many as the backlog carries, and the longer
+runs give the uncharged case. The jobs are 8x8 4096-QAM LLR at budget 8, or
+4x4 at budget 4 (budget Nt in both), and the killed jobs of the stream
+build get ``tlast`` on their first input beat.
+
+=======================================  ===========================  ===================================
+test                                     runs                         output held (cycles of each period
+                                                                      and periods)
+=======================================  ===========================  ===================================
+``stream_result_bus_hold_bad_run``       bad: 2, 6, 2, 8              128 of 256 x 10, 768 of 1024 x 3
+``stream_result_bus_hold_killed_run``    killed, 4x4: 2, 5, 2, 5      48 of 64 x 40, 768 of 1024 x 2
+``stream_result_bus_hold_end_run_long``  bad and killed in turn:      12 of 16 x 150, 3072 once
+                                         12, 12
+``top_result_bus_hold_end_run``          bad and killed by an H read  write readies: 128 of 256 x 10,
+                                         error in turn: 2, 6, 2, 10   768 of 1024 x 3
+=======================================  ===========================  ===================================
+
+Results, each from ``make test VARIANT=stream TESTS=<test>`` or ``make test
+TESTS=<test>`` with the seed of its list. The worst latency is over the
+vectors with no held cycle in their window, and the last two columns give
+the first vectors queued behind a run of two or more.
+
+=======================================  ====  ======  =======  =========  =====  ==========  ======
+test                                     seed  cycles  checked  worst      run    behind a    result
+                                                       vectors  (bound)           run, worst
+=======================================  ====  ======  =======  =========  =====  ==========  ======
+``stream_result_bus_hold_bad_run``       97    22,964  450      95 (96)    2      2, 86       pass
+``stream_result_bus_hold_killed_run``    98    15,141  398      80 (80)    2      2, 78       pass
+``stream_result_bus_hold_end_run_long``  99    14,245  266      95 (96)    none   none        known
+``top_result_bus_hold_end_run``          97    19,642  333      78 (96)    2      1, 74       pass
+=======================================  ====  ======  =======  =========  =====  ==========  ======
+
+In both builds a first vector was queued behind runs of two at most. After
+a run of three or more, the next job dispatched its first vector only once
+every vector of the job before the run had left, so the uncharged case was
+never reached and no backlog stood ahead of that vector. A run of the same
+kind of pairs with runs of 0 to 4 bad jobs, made by hand and not kept, gave
+the same split. This fits the four launched jobs that the stream data mover
+holds (Jungfrau-SD microarchitecture, section Stream data mover), but it is
+a reading of these runs, not a proof. ``stream_result_bus_hold_end_run_long``
+asks for a run of three or more (``end_run`` 3) and is listed as known
+until an RTL reaches it. Every other check passed in all four tests, and
+``stream_result_bus_hold_killed_run`` reached the bound of 80 cycles
+exactly at budget 4. The tests have not been run in ``make coverage``,
+whose 2-engine builds may not reach the same figures.
+
 Cover points
 ------------
 
@@ -711,6 +776,9 @@ write bursts outstanding above 1           ``cg_write.cp_outstanding``         p
                                            ``several``
 latency close to the bound                 ``cg_bound.cp_percent``             printed only
                                            ``near_bound`` (90% or more)
+first vector queued behind a run of two    none, counted by the trace          ``stream_result_bus_hold_bad_run``,
+or more jobs without vectors               checker                             ``stream_result_bus_hold_killed_run``,
+                                                                               ``top_result_bus_hold_end_run``
 each QAM order, Nt 1 to 8, nr above nt     ``cg_stream.cp_qam``,               scenarios (``top_sweep_nt``)
                                            ``cg_job.cp_nt``,
                                            ``cg_job.cp_nr_above``,
