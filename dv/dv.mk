@@ -107,6 +107,7 @@ $(eval $(call hbuf_disp_test,unit_disp_killed_backlog,disp,DV_DISP_SOURCES,SCENA
 $(eval $(call hbuf_disp_test,unit_disp_few_contexts,disp,DV_DISP_SOURCES,SCENARIO=0 CONTEXTS_USED=2))
 $(eval $(call hbuf_disp_test,unit_disp_killed_wrap,disp,DV_DISP_SOURCES,SCENARIO=4))
 $(eval $(call hbuf_disp_test,unit_disp_stream_hold,disp,DV_DISP_SOURCES,SCENARIO=5 OUT_BYTES=8))
+$(eval $(call hbuf_disp_test,unit_disp_end_run,disp,DV_DISP_SOURCES,SCENARIO=6 OUT_BYTES=8))
 
 # $(1) rule, $(2) parameters
 define dma_unit_test

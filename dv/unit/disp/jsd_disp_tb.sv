@@ -5,9 +5,11 @@
 // jobs of 56 to 68 vectors between live ones, so that 59 to 71 entries are
 // allocated from one grant to the next and the tags wrap in between. 5 runs
 // forty short 8x8 4096-QAM soft jobs at budget 8 while the output is held in
-// the first 128 cycles of 40 periods of 256. With OUT_BYTES under a chunk
-// the output is the stream data mover's chunk queue in front of a narrower
-// port.
+// the first 128 cycles of 40 periods of 256. 6 runs the same output and
+// vectors with END_RUN bad jobs after each live job, so that the end markers
+// of a whole run wait in the reorder buffer ahead of the next job's first
+// vector. With OUT_BYTES under a chunk the output is the stream data mover's
+// chunk queue in front of a narrower port.
 module jsd_disp_tb
   import jsd_pkg::*;
 #(
@@ -19,7 +21,8 @@ module jsd_disp_tb
     parameter int CONTEXTS_USED = 48,      // contexts that ever request
     parameter int MAX_CYCLES    = 400000,
     parameter int RESET_AT      = 0,       // cycle of a reset in mid-traffic, 0 for none
-    parameter int OUT_BYTES     = CHUNK_BYTES  // bytes per output beat
+    parameter int OUT_BYTES     = CHUNK_BYTES,  // bytes per output beat
+    parameter int END_RUN       = 12       // bad jobs after each live job in scenario 6
 );
 
   localparam int ENGINES = NUM_ENGINES;
@@ -120,6 +123,7 @@ module jsd_disp_tb
     int        ready_cycle;  // result at the reorder buffer
     bit        ready;
     bit        granted;
+    bit        after_run;  // first vector behind a run of end markers
   endclass
   /* verilator lint_on DECLFILENAME */
   /* verilator lint_on UNUSEDSIGNAL */
@@ -131,6 +135,8 @@ module jsd_disp_tb
   int beats_checked = 0;
   int bounded_checked = 0;
   int max_latency_margin = -1000000;  // worst (latency - bound), must stay <= 0
+  int run_checked = 0;  // vectors checked right behind a run of end markers
+  int run_margin = -1000000;  // their worst (latency - bound)
   int released = 0;
   int grant_cycles[$];
   bit source_done = 1'b0;
@@ -424,7 +430,7 @@ module jsd_disp_tb
   int held_late = 0;  // vectors late with a held cycle in their window
 
   function automatic bit held(int c);
-    return SCENARIO == 5 && c >= HOLD_START && c < HOLD_START + HOLD_PERIOD * HOLD_COUNT
+    return (SCENARIO == 5 || SCENARIO == 6) && c >= HOLD_START && c < HOLD_START + HOLD_PERIOD * HOLD_COUNT
         && (c - HOLD_START) % HOLD_PERIOD < HOLD_LENGTH;
   endfunction
 
@@ -508,6 +514,10 @@ module jsd_disp_tb
                   margin = (cyc + 1 - v.grant_cycle) - (4 * int'(v.vr.vp.budget) + 64);
                   bounded_checked++;
                   if (margin > max_latency_margin) max_latency_margin = margin;
+                  if (v.after_run) begin
+                    run_checked++;
+                    if (margin > run_margin) run_margin = margin;
+                  end
                   if (margin > 0) begin
                     fail($sformatf(
                          "job %0d sc %0d left %0d cycles after dispatch, bound %0d",
@@ -692,6 +702,18 @@ module jsd_disp_tb
           add_job(job, 8, 6, 1'b0, 1'b0, 8, 16, 16, 1'b0);
         end
       end
+      6: begin
+        // ring indices wrap, as they do in the block
+        for (int k = 0; k < 20; k++) begin
+          automatic int job = (first_job + k * (END_RUN + 1)) % RING_DEPTH;
+          automatic int first = source_q.size();
+          add_job(job, 8, 6, 1'b0, 1'b0, 8, 13 + 3 * (k % 4), 16, 1'b0);
+          if (k != 0) source_q[first].after_run = 1'b1;
+          for (int b = 1; b <= END_RUN; b++) begin
+            add_job((job + b) % RING_DEPTH, 8, 6, 1'b0, 1'b0, 8, 1, 1, 1'b1);
+          end
+        end
+      end
       default: begin
         for (int job = first_job; job < first_job + JOBS; job++) begin
           automatic int nt = $urandom_range(1, NT_MAX);
@@ -791,10 +813,15 @@ module jsd_disp_tb
                grant_cycles[7] - grant_cycles[0], grant_cycles[47] - grant_cycles[0],
                grant_cycles[$] - grant_cycles[0]);
     end
-    if (SCENARIO == 5) begin
+    if (SCENARIO == 5 || SCENARIO == 6) begin
       $display("%0d vectors late with a held cycle in their window", held_late);
       if (bounded_checked < 100) fail("fewer than 100 vectors checked outside the held stretches");
       if (held_late == 0) fail("no vector was held up by the stretches");
+    end
+    if (SCENARIO == 6) begin
+      $display("%0d vectors checked behind a run of %0d end markers, worst margin %0d", run_checked,
+               END_RUN, run_margin);
+      if (run_checked < 5) fail("fewer than 5 vectors checked behind a run of end markers");
     end
     if (trace_q.size() != 0 || alloc_q.size() != 0) fail("trace or allocation missing");
     if (beats_checked == 0) fail("no load beat checked");
