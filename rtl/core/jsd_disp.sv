@@ -75,7 +75,12 @@ module jsd_disp
   localparam int unsigned COST_SOFT = COST_CHUNK > COST_ROW ? COST_CHUNK : COST_ROW;
   localparam int unsigned HARD_HEAD_BYTES = 4;  // metric and exponent of a hard record
   localparam int unsigned MAX_CHUNKS = 7;  // largest count of the 3-bit chunk counter
-  localparam int unsigned ENDS_W = 2;  // end markers counted ahead of an entry
+  // End markers counted ahead of an entry. A record has at most ROB_DEPTH - 1
+  // of them ahead of it in the reorder buffer.
+  localparam int unsigned ENDS_W = COST_END == 0 ? 2 : ROB_W;
+  localparam int unsigned CHARGE_MAX = MAX_CHUNKS * COST_SOFT + (2 ** ENDS_W - 1) * COST_END;
+  localparam int unsigned CHARGE_BITS = $clog2(CHARGE_MAX + 1);
+  localparam int unsigned CHARGE_W = CHARGE_BITS > COST_W ? CHARGE_BITS : COST_W;
 
   // The head's own search end plus its largest record must fit its deadline.
   if (LOAD_DRAIN_CYCLES + MAX_CHUNKS * COST_SOFT / 3 + 1 > DEADLINE_SLACK) begin : g_overhead_check
@@ -416,17 +421,17 @@ module jsd_disp
   // They still hold while the entry waits behind the head, because the queue
   // head moves on only after that. The reorder buffer reports no release for
   // an end marker, so the entry behind it carries its cost in the backlog.
-  logic [COST_W-1:0] alloc_cost3_r;  // with the end markers ahead
-  logic [COST_W-1:0] alloc_out3_r;  // its own
-  logic              alloc_live_r;
-  logic [COST_W-1:0] ends_cost3;
+  logic [CHARGE_W-1:0] alloc_cost3_r;  // with the end markers ahead
+  logic [  COST_W-1:0] alloc_out3_r;  // its own
+  logic                alloc_live_r;
+  logic [CHARGE_W-1:0] ends_cost3;
 
-  assign ends_cost3 = COST_W'(b_rec.ends) * COST_W'(COST_END);
+  assign ends_cost3 = CHARGE_W'(int'(b_rec.ends) * COST_END);
 
   always_ff @(posedge i_clk) begin
     if (alloc_start) begin
       alloc_r       <= alloc_meta;
-      alloc_cost3_r <= b_rec.cost3 + ends_cost3;
+      alloc_cost3_r <= CHARGE_W'(int'(b_rec.cost3) + int'(ends_cost3));
       alloc_out3_r  <= b_rec.cost3;
       alloc_live_r  <= b_live;
     end
@@ -558,8 +563,10 @@ module jsd_disp
   assign adm_end_valid   = alloc_fire && o_alloc.eoj;
 
   jsd_disp_adm #(
-      .COST_W (COST_W),
-      .TIME3_W(TIME3_W)
+      .COST_W     (COST_W),
+      .CHARGE_W   (CHARGE_W),
+      .TIME3_W    (TIME3_W),
+      .END_CHARGED(COST_END != 0)
   ) u_adm (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
@@ -739,7 +746,7 @@ module jsd_disp
   a_alloc_kept_matches_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       alloc_valid_r || b_alloc_done_r |-> b_valid && alloc_out3_r == b_rec.cost3
-      && alloc_cost3_r == b_rec.cost3 + ends_cost3 && alloc_live_r == b_live);
+      && int'(alloc_cost3_r) == int'(b_rec.cost3) + int'(ends_cost3) && alloc_live_r == b_live);
 
   a_move_has_r :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) b_move |-> r_head_valid);
@@ -769,9 +776,8 @@ module jsd_disp
 
   a_end_charged :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      alloc_fire && !o_alloc.eoj && alloc_after_end_r |-> alloc_cost3_r >= alloc_out3_r + COST_W'(
-      COST_END
-  ));
+      alloc_fire && !o_alloc.eoj && alloc_after_end_r |-> int'(alloc_cost3_r) >= int'(alloc_out3_r)
+      + int'(COST_END));
 
   // Allocation in record order: tags come back consecutively.
   logic             tag_seen_r;
