@@ -149,12 +149,15 @@ Weaknesses
   whose window holds no held cycle (Jungfrau-SD verification, section
   Output held in stretches). Both builds meet it there, with at most 79 of
   96 cycles at budget 8 in the mm build and 95 in the stream build.
-* A run of more than three end markers between two records of the stream
-  build (bad jobs, or jobs killed before any vector) is charged in full in
-  the admission's release bound but only three in its backlog, so after an
-  output stall such a run can let a vector leave later than 4 x budget +
-  64 cycles. This was found by reading the admission, and no test builds
-  such a run while the output is held.
+* The reorder buffer reports no release for an end marker, so the
+  admission cannot tell when a run of them has left. While an entry is
+  ahead of the head, its backlog charges every marker of the run
+  (``unit_disp_end_run``). With no entry ahead, a run whose charge exceeds
+  the head's deadline by itself leaves only the running bound to decide,
+  and the bound falls during an output hold. In the stream build such a
+  run (at least 25 markers at budget 1, 31 with 96-byte records at budget
+  8) can therefore let a vector leave late if the output is held while the
+  run waits. This was found by reasoning, and no test builds it.
 * Synthesis and layout time the same paths up to about 550 ps apart, in
   both directions (Jungfrau-SD implementation, section Synthesis and layout
   timing). Both read the same cells and agree without wires. Layout

@@ -363,10 +363,21 @@ End markers take a reorder-buffer entry, but the reorder buffer reports no
 release for them, so the admission does not count them as entries. In the
 stream build an end marker moves the bound when it is allocated. In the
 backlog its cost is carried by the entry allocated after it, which is
-released after it. Up to three end markers in a row are carried this way. An entry of a killed job
-is allocated without the check, because it produces no output, so it can
-leave after its own bound. A vector behind an unreleased unbounded one
-waits for its release.
+released after it. Every marker of a run is carried this way, up to 63,
+which is the most that can wait in the reorder buffer ahead of one record.
+
+Because a run gives no release, it can still be waiting when no entry is
+ahead of the head. While the head, or the youngest entry, has markers
+right ahead of it, the bound therefore keeps running instead of restarting
+from zero. With no entry ahead the backlog test is dropped in the stream
+build, since no release can bring it down any more, and a run whose charge
+exceeds the head's deadline would otherwise hold the head for ever. The
+bound, which charges every marker, then decides alone. It falls during an
+output hold, so a run that long is not covered after one.
+
+An entry of a killed job is allocated without the check, because it
+produces no output, so it can leave after its own bound. A vector behind an
+unreleased unbounded one waits for its release.
 
 End markers were not charged before, and the stream build missed the bound
 after the output had been held (``stream_result_bus_hold_gap`` and
@@ -399,10 +410,28 @@ and with the new one its worst vector takes 94 cycles.
 Charging end markers in the mm build as well cost one of the 48 vectors in
 flight that ``top_result_bus_8x8`` and ``top_result_bus_hold_b`` require,
 since 48 records of 12 cycles fill the 576 cycles of budget 128 exactly.
-A run of more than three end markers between two records (several bad
-jobs, or jobs killed before any of their vectors, in a row) is charged in
-full in the bound only, and no test covers such a run while the output is
-held.
+
+The backlog used to carry at most three markers of a run (several bad
+jobs, or jobs killed before any of their vectors, in a row), while the
+bound charged all of them. After a stall the chunk queue of the stream data
+mover is full of data chunks, so every marker that enters it holds back the
+next record's release by the time of one data chunk leaving at the other
+end, up to 8/3 cycles. With 96-byte records at budget 8, four records ahead
+of a vector fill its backlog to 4 x 16 + 16 + 8 = 88 of its 96 cycles, and
+a run of twelve adds nine uncharged markers, about 24 cycles.
+
+``unit_disp_end_run`` builds this case (``SCENARIO=6`` with ``OUT_BYTES=8``):
+twenty live jobs of 13 to 22 such vectors, each followed by twelve bad jobs,
+with the output held as in ``SCENARIO=5``. With the old admission seven
+vectors were late, the first two of a job behind a run each time, at 102
+to 113 cycles, and one at 241 cycles because a hold began after its window.
+Runs of 6, 8 and 16 markers (``END_RUN``) failed too, and runs of 3 and 4
+passed. Runs of 30 and 45 also passed, because the channel store of the
+testbench takes 1 to 20 cycles for each job end, so a run that long drains
+while it arrives. With the new admission runs of 3, 4, 6, 8, 12, 16, 30, 45 and 60
+meet the bound on seeds 1 to 3, and the worst vector behind a run of twelve
+takes 81 cycles. At 30, two seeds check only four vectors behind a run,
+fewer than the five that the test requires.
 
 The 41-cycle allowance is a contract: an engine delivers the last result
 beat of a vector, and the reorder buffer takes it, within 4 x budget + 41
