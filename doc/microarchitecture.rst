@@ -423,8 +423,9 @@ a run of twelve adds nine uncharged markers, about 24 cycles.
 ``unit_disp_end_run`` builds this case (``SCENARIO=6`` with ``OUT_BYTES=8``):
 twenty live jobs of 13 to 22 such vectors, each followed by twelve bad jobs,
 with the output held as in ``SCENARIO=5``. With the old admission seven
-vectors were late, the first two of a job behind a run each time, at 102
-to 113 cycles, and one at 241 cycles because a hold began after its window.
+vectors were late, all among the first two of a job behind a run: six at
+102 to 113 cycles, and one at 241 cycles because a hold began after its
+window.
 Runs of 6, 8 and 16 markers (``END_RUN``) failed too, and runs of 3 and 4
 passed. Runs of 30 and 45 also passed, because the channel store of the
 testbench takes 1 to 20 cycles for each job end, so a run that long drains
