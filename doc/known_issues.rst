@@ -149,16 +149,28 @@ Weaknesses
   whose window holds no held cycle (Jungfrau-SD verification, section
   Output held in stretches). Both builds meet it there, with at most 79 of
   96 cycles at budget 8 in the mm build and 95 in the stream build.
-* A run of more than three end markers between two records of the stream
-  build (bad jobs, or jobs killed before any vector) is charged in full in
-  the admission's release bound but only three in its backlog, so after an
-  output stall such a run can let a vector leave later than 4 x budget +
-  64 cycles. This was found by reading the admission. The tests with runs
-  of bad and killed jobs under a held output (Jungfrau-SD verification,
-  section Runs of jobs without vectors) meet the bound in both builds, but
-  in them a job's first vector was never queued behind a run of three or
-  more, so the case has not been reached. ``stream_result_bus_hold_end_run_long``
+* The reorder buffer reports no release for an end marker, so the
+  admission cannot tell when a run of them has left. While an entry is
+  ahead of the head, its backlog charges every marker of the run, which
+  ``unit_disp_end_run`` checks at the dispatcher's ports (runs of twelve
+  bad jobs behind held output; it failed with the earlier charge of three
+  markers). With no entry ahead, a run whose charge exceeds the head's
+  deadline by itself leaves only the running bound to decide, and the
+  bound falls during an output hold. In the stream build such a run (at
+  least 25 markers at budget 1, 31 with 96-byte records at budget 8) can
+  therefore let a vector leave late if the output is held while the run
+  waits. This was found by reasoning, and no test builds it. Closing it
+  needs the reorder buffer to report end-marker releases to the dispatcher.
+* At the top level, the tests with runs of bad and killed jobs under a
+  held output (Jungfrau-SD verification, section Runs of jobs without
+  vectors) meet the bound in both builds, but in them a job's first vector
+  was never queued behind a run of three or more, so the case has not been
+  reached through the block's ports. ``stream_result_bus_hold_end_run_long``
   asks for it and is listed as known.
+* The mm build's admission charges no end markers. Its write engine still
+  takes a cycle and a write-address queue place for each end chunk, so a
+  long run of end markers may be uncharged time there too. This was found
+  by reasoning and has not been worked through or tested.
 * Synthesis and layout time the same paths up to about 550 ps apart, in
   both directions (Jungfrau-SD implementation, section Synthesis and layout
   timing). Both read the same cells and agree without wires. Layout
