@@ -41,6 +41,7 @@ module jsd_eng
   logic [NUM_CTX-1:0][BUDGET_W-1:0] visits_r;
   logic [NUM_CTX-1:0][NT_MAX-1:0][1:0][PAM_W-1:0] path_r;
   logic [NUM_CTX-1:0][NT_MAX-1:0][METRIC_W-1:0] parent_metric_r;
+
   // VECTOR SLOTS
   jsd_load_hdr_t [NUM_CTX-1:0] hdr_r;
   logic [NUM_CTX-1:0][NT_MAX-1:0][QAM_W-1:0] code_r;
@@ -82,7 +83,6 @@ module jsd_eng
     s3_ctx_r <= s2_ctx_r;
     s4_ctx_r <= s3_ctx_r;
   end
-
 
   // LOAD REGISTER, VECTOR SLOTS AND OFF-DIAGONAL R
   logic                                 load_hit;
@@ -611,15 +611,21 @@ module jsd_eng
   end
 
   // The counts leave through flops, one cycle after the issue slot.
+  logic perf_busy_r;
+  logic perf_visit_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_perf_busy  <= 1'b0;
-      o_perf_visit <= 1'b0;
+      perf_busy_r  <= 1'b0;
+      perf_visit_r <= 1'b0;
     end else begin
-      o_perf_busy  <= s1_state == CTX_ROOT || s1_state == CTX_SEARCH;
-      o_perf_visit <= s1_visit;
+      perf_busy_r  <= s1_state == CTX_ROOT || s1_state == CTX_SEARCH;
+      perf_visit_r <= s1_visit;
     end
   end
+
+  assign o_perf_busy  = perf_busy_r;
+  assign o_perf_visit = perf_visit_r;
 
   // ASSERTIONS
   a_load_to_waiting_ctx :
@@ -654,11 +660,22 @@ module jsd_eng
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (s4_visit_r && s4_slice_r) |-> s4_rank_r == '0);
 
+  // The first beat is registered here, because Verilator 5.052 shares the
+  // state of a multi-cycle property among the copies of a generate loop.
   for (genvar c = 0; c < NUM_CTX; c++) begin : g_req_drop
+    logic first_beat_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        first_beat_r <= 1'b0;
+      end else begin
+        first_beat_r <= i_load_valid && i_load.engine == ENG_W'(ENGINE_ID) && i_load.first
+            && i_load.ctx == CTX_W'(c);
+      end
+    end
+
     a_req_drops_after_first_beat :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        (i_load_valid && i_load.engine == ENG_W'(ENGINE_ID) && i_load.first
-        && i_load.ctx == CTX_W'(c)) |=> !o_ctx_req[c]);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) first_beat_r |-> !o_ctx_req[c]);
   end
 
   a_r_read_not_loading :

@@ -499,6 +499,7 @@ module jsd_eng_calc
   logic                            s3_valid_r;
   logic                            s3_root_r;
   logic  [LEVEL_W-1:0]             s3_child_r;
+  logic  [        1:0][WIDE_W-1:0] s3_child_u_r;
 
   always_ff @(posedge i_clk) begin
     s3_plus_r       <= s2_plus;
@@ -507,8 +508,10 @@ module jsd_eng_calc
     s3_child_pair_r <= s2_child_pair;
     s3_root_r       <= i_s2_root;
     s3_child_r      <= i_s2_child;
-    o_s3_child_u    <= s2_child_u;
+    s3_child_u_r    <= s2_child_u;
   end
+
+  assign o_s3_child_u = s3_child_u_r;
 
   logic [NT_MAX-1:0][1:0] s3_fits;  // the exact difference fits a partial sum
 
@@ -548,9 +551,13 @@ module jsd_eng_calc
     end
   end
 
+  logic [1:0][COST_W-1:0] s4_cost_r;
+
   always_ff @(posedge i_clk) begin
-    o_s4_cost <= s3_cost;
+    s4_cost_r <= s3_cost;
   end
+
+  assign o_s4_cost = s4_cost_r;
 
   // ASSERTIONS
   function automatic logic [NT_MAX-1:0][1:0] lanes_used(logic [LEVEL_W-1:0] child);

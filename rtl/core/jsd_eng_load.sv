@@ -135,32 +135,54 @@ module jsd_eng_load
   // S1 reads nothing through a context mux of its own. The slot of the
   // context in S4 is copied in the cycle before its turn, with a load beat
   // of that cycle into the slot taken in.
-  logic loading;
-  logic header;
+  logic                              loading;
+  logic                              header;
 
-  assign loading  = load_hit && load_ctx == i_pre_ctx;
-  assign header   = loading && load_first_r;
-  assign o_pre_nt = header ? load_hdr_r.nt : hdr_r[i_pre_ctx].nt;
+  logic [    NT_W-1:0]               pre_nt;
+  logic [    NT_W-1:0]               pre_nt_r;
+  logic [   JOB_W-1:0]               pre_job_r;
+  logic                              pre_unbounded_r;
+  logic [BUDGET_W-1:0]               pre_budget_r;
+  logic                              pre_hard_r;
+  logic [  NT_MAX-1:0][ LEVEL_W-1:0] pre_perm_r;
+  logic [  NT_MAX-1:0][   QAM_W-1:0] pre_code_r;
+  logic [  NT_MAX-1:0][     R_W-1:0] pre_diag_r;
+  logic [  NT_MAX-1:0][METRIC_W-1:0] pre_shift_r;
+
+  assign loading = load_hit && load_ctx == i_pre_ctx;
+  assign header  = loading && load_first_r;
+  assign pre_nt  = header ? load_hdr_r.nt : hdr_r[i_pre_ctx].nt;
 
   always_ff @(posedge i_clk) begin
-    o_pre_nt_r        <= o_pre_nt;
-    o_pre_job_r       <= header ? load_hdr_r.job : hdr_r[i_pre_ctx].job;
-    o_pre_unbounded_r <= header ? load_hdr_r.unbounded : hdr_r[i_pre_ctx].unbounded;
-    o_pre_budget_r    <= header ? load_hdr_r.budget : hdr_r[i_pre_ctx].budget;
-    o_pre_hard_r      <= header ? load_hdr_r.out_hard : hdr_r[i_pre_ctx].out_hard;
-    o_pre_perm_r      <= header ? load_hdr_r.perm : hdr_r[i_pre_ctx].perm;
+    pre_nt_r        <= pre_nt;
+    pre_job_r       <= header ? load_hdr_r.job : hdr_r[i_pre_ctx].job;
+    pre_unbounded_r <= header ? load_hdr_r.unbounded : hdr_r[i_pre_ctx].unbounded;
+    pre_budget_r    <= header ? load_hdr_r.budget : hdr_r[i_pre_ctx].budget;
+    pre_hard_r      <= header ? load_hdr_r.out_hard : hdr_r[i_pre_ctx].out_hard;
+    pre_perm_r      <= header ? load_hdr_r.perm : hdr_r[i_pre_ctx].perm;
     for (int unsigned k = 0; k < NT_MAX; k++) begin
       if (loading && load_pair_r == 2'(k / 2)) begin
-        o_pre_code_r[k]  <= load_level_r[k%2].qam;
-        o_pre_diag_r[k]  <= load_diag[k%2];
-        o_pre_shift_r[k] <= load_shift[k%2];
+        pre_code_r[k]  <= load_level_r[k%2].qam;
+        pre_diag_r[k]  <= load_diag[k%2];
+        pre_shift_r[k] <= load_shift[k%2];
       end else begin
-        o_pre_code_r[k]  <= code_r[i_pre_ctx][k];
-        o_pre_diag_r[k]  <= diag_r[i_pre_ctx][k];
-        o_pre_shift_r[k] <= diag_shift_r[i_pre_ctx][k];
+        pre_code_r[k]  <= code_r[i_pre_ctx][k];
+        pre_diag_r[k]  <= diag_r[i_pre_ctx][k];
+        pre_shift_r[k] <= diag_shift_r[i_pre_ctx][k];
       end
     end
   end
+
+  assign o_pre_nt          = pre_nt;
+  assign o_pre_nt_r        = pre_nt_r;
+  assign o_pre_job_r       = pre_job_r;
+  assign o_pre_unbounded_r = pre_unbounded_r;
+  assign o_pre_budget_r    = pre_budget_r;
+  assign o_pre_hard_r      = pre_hard_r;
+  assign o_pre_perm_r      = pre_perm_r;
+  assign o_pre_code_r      = pre_code_r;
+  assign o_pre_diag_r      = pre_diag_r;
+  assign o_pre_shift_r     = pre_shift_r;
 
   // OFF-DIAGONAL R
 

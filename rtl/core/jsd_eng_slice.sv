@@ -246,7 +246,7 @@ module jsd_eng_slice
       high_bound[1][0] = 1'b1;
       at_least[2] = not_negative(high_bound, 1'b1);
 
-      // Candidates
+      // Candidates and Gray codes
       est = s1_pick_r[d];
       bottom_edge = est == '0;
       top_edge = est >= top;
