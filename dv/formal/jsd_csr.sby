@@ -38,7 +38,7 @@ prep -top jsd_csr_formal
 cutpoint -blackbox
 # The induction tasks also leave free the descriptor checks, the counters
 # and the per-job causes, which no ring property reads.
-induction: cutpoint jsd_csr/w:u_ring.desc_r jsd_csr/w:u_ring.quot_r jsd_csr/w:u_ring.rem_r jsd_csr/w:u_ring.h_bytes_r jsd_csr/w:u_ring.y_bytes_r jsd_csr/w:u_ring.o_bytes_r jsd_csr/w:u_ring.out_rec_bytes_r jsd_csr/w:u_ring.y_rec_words_r jsd_csr/w:u_ring.mat_words_r jsd_csr/w:u_ring.bad_r
+induction: cutpoint jsd_csr/w:u_ring.desc_r jsd_csr/w:u_ring.quot_r jsd_csr/w:u_ring.rem_r jsd_csr/w:u_ring.h_bytes_r jsd_csr/w:u_ring.y_bytes_r jsd_csr/w:u_ring.out_bytes_r jsd_csr/w:u_ring.out_rec_bytes_r jsd_csr/w:u_ring.y_rec_words_r jsd_csr/w:u_ring.mat_words_r jsd_csr/w:u_ring.bad_r
 induction: cutpoint jsd_csr/w:count_r jsd_csr/w:vectors_r jsd_csr/w:count_hi_r jsd_csr/w:irq_status_r jsd_csr/w:irq_enable_r jsd_csr/w:irq_r jsd_csr/w:perf_en_r jsd_csr/w:cause_r jsd_csr/w:desc_bad_r jsd_csr/w:irq_req_r jsd_csr/w:singular_r
 order_induction: cutpoint jsd_csr/w:job_flags_r jsd_csr/w:last_stat_r
 order: delete jsd_csr_formal/u_check.a_csr_status_done

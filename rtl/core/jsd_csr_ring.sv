@@ -214,7 +214,7 @@ module jsd_csr_ring
   logic [        7:0] mat_words_r;
   logic [BYTES_W-1:0] h_bytes_r;
   logic [BYTES_W-1:0] y_bytes_r;
-  logic [BYTES_W-1:0] o_bytes_r;
+  logic [BYTES_W-1:0] out_bytes_r;
 
   always_comb begin
     llr_bytes = '0;
@@ -249,18 +249,18 @@ module jsd_csr_ring
   logic [       7:0] h_part_round_r;  // one more group when the division left a remainder
   logic [PART_W-1:0] y_part_low_r;
   logic [PART_W-1:0] y_part_high_r;
-  logic [PART_W-1:0] o_part_low_r;
-  logic [PART_W-1:0] o_part_high_r;
+  logic [PART_W-1:0] out_part_low_r;
+  logic [PART_W-1:0] out_part_high_r;
 
   always_ff @(posedge i_clk) begin
     if (state_r == L_PART) begin
-      h_part_low_r   <= PART_W'(quot_r) * PART_W'(mat_words_r[NIBBLE_W-1:0]);
-      h_part_high_r  <= PART_W'(quot_r) * PART_W'(mat_words_r[2*NIBBLE_W-1:NIBBLE_W]);
+      h_part_low_r <= PART_W'(quot_r) * PART_W'(mat_words_r[NIBBLE_W-1:0]);
+      h_part_high_r <= PART_W'(quot_r) * PART_W'(mat_words_r[2*NIBBLE_W-1:NIBBLE_W]);
       h_part_round_r <= rem_r != '0 ? mat_words_r : '0;
-      y_part_low_r   <= PART_W'(desc_r.nsc) * PART_W'(y_rec_words_r[NIBBLE_W-1:0]);
-      y_part_high_r  <= y_rec_words_r[NIBBLE_W] ? PART_W'(desc_r.nsc) : '0;
-      o_part_low_r   <= PART_W'(desc_r.nsc) * PART_W'(out_rec_bytes_r[NIBBLE_W-1:0]);
-      o_part_high_r  <= PART_W'(desc_r.nsc) * PART_W'(out_rec_bytes_r[2*NIBBLE_W-1:NIBBLE_W]);
+      y_part_low_r <= PART_W'(desc_r.nsc) * PART_W'(y_rec_words_r[NIBBLE_W-1:0]);
+      y_part_high_r <= y_rec_words_r[NIBBLE_W] ? PART_W'(desc_r.nsc) : '0;
+      out_part_low_r <= PART_W'(desc_r.nsc) * PART_W'(out_rec_bytes_r[NIBBLE_W-1:0]);
+      out_part_high_r <= PART_W'(desc_r.nsc) * PART_W'(out_rec_bytes_r[2*NIBBLE_W-1:NIBBLE_W]);
     end
   end
 
@@ -269,27 +269,27 @@ module jsd_csr_ring
       h_bytes_r <= ((BYTES_W'(h_part_high_r) << NIBBLE_W) + BYTES_W'(h_part_low_r)
           + BYTES_W'(h_part_round_r)) << 2;
       y_bytes_r <= ((BYTES_W'(y_part_high_r) << NIBBLE_W) + BYTES_W'(y_part_low_r)) << 2;
-      o_bytes_r <= (BYTES_W'(o_part_high_r) << NIBBLE_W) + BYTES_W'(o_part_low_r);
+      out_bytes_r <= (BYTES_W'(out_part_high_r) << NIBBLE_W) + BYTES_W'(out_part_low_r);
     end
   end
 
   // REGION ENDS
   logic [ADDR_W-1:0] h_addr;
   logic [ADDR_W-1:0] y_addr;
-  logic [ADDR_W-1:0] o_addr;
+  logic [ADDR_W-1:0] out_addr;
   logic [  ADDR_W:0] h_end;
   logic [  ADDR_W:0] y_end;
-  logic [  ADDR_W:0] o_end;
+  logic [  ADDR_W:0] out_end;
   logic              region_bad;
   logic              bad_r;
 
   assign h_addr = {desc_r.h_addr_hi, desc_r.h_addr_lo};
   assign y_addr = {desc_r.y_addr_hi, desc_r.y_addr_lo};
-  assign o_addr = {desc_r.o_addr_hi, desc_r.o_addr_lo};
+  assign out_addr = {desc_r.o_addr_hi, desc_r.o_addr_lo};
   assign h_end = {1'b0, h_addr} + (ADDR_W + 1)'(h_bytes_r);
   assign y_end = {1'b0, y_addr} + (ADDR_W + 1)'(y_bytes_r);
-  assign o_end = {1'b0, o_addr} + (ADDR_W + 1)'(o_bytes_r);
-  assign region_bad = CHECK_ADDR && (h_end > ADDR_TOP || y_end > ADDR_TOP || o_end > ADDR_TOP);
+  assign out_end = {1'b0, out_addr} + (ADDR_W + 1)'(out_bytes_r);
+  assign region_bad = CHECK_ADDR && (h_end > ADDR_TOP || y_end > ADDR_TOP || out_end > ADDR_TOP);
 
   always_ff @(posedge i_clk) begin
     if (state_r == L_END) begin
@@ -362,7 +362,7 @@ module jsd_csr_ring
     launch_nxt.params.reuse        = desc_r.reuse;
     launch_nxt.h_addr              = h_addr;
     launch_nxt.y_addr              = y_addr;
-    launch_nxt.o_addr              = o_addr;
+    launch_nxt.o_addr              = out_addr;
   end
 
   always_ff @(posedge i_clk) begin
