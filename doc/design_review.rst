@@ -751,13 +751,13 @@ Data mover, stream build
      - guarded
    * - ``jsd_sif_in``
      - ``h_last_beat_r``, ``h_odd_r``, ``y_last_beat_r``, ``last_sc_r``,
-       ``last_pos_r``, ``y_mask_r``, ``hb_r``, ``yb_r``, ``sc_r``, ``pos_r``,
+       ``last_pos_r``, ``y_mask_r``, ``h_beat_r``, ``y_beat_r``, ``sc_r``, ``pos_r``,
        ``slot_end_r``
      - ``active_r`` and ``state_r`` (loaded in ``S_START``)
      - guarded
    * - ``jsd_sif_in``
      - ``half_r``; ``slot_r``; ``ybuf_r``
-     - ``hb_r``; ``state_r`` (set at the group's H end); ``yb_r`` and
+     - ``h_beat_r``; ``state_r`` (set at the group's H end); ``y_beat_r`` and
        ``y_mask_r``
      - guarded
    * - ``jsd_sif_in``
@@ -937,7 +937,7 @@ Engines
      - guarded
    * - ``jsd_eng_load``
      - ``hdr_r``, ``code_r``, ``recip_r``, ``ybar_r``, ``diag_r``,
-       ``diag_shift_r``, ``r_stage_r``, ``o_pre_*_r``
+       ``diag_shift_r``, ``r_stage_r``, ``pre_*_r``
      - ``state_r`` (every beat is in before ``CTX_ROOT``)
      - guarded
    * - ``jsd_eng_calc``, ``jsd_eng_slice``

@@ -90,8 +90,8 @@ module jsd_sif_in
   logic [NSC_W-1:0] last_sc_r;
   logic [REUSE_W-1:0] last_pos_r;
   logic [NR_MAX-1:0] y_mask_r;
-  logic [HBEAT_IDX_W-1:0] hb_r;
-  logic [YBEAT_IDX_W-1:0] yb_r;
+  logic [HBEAT_IDX_W-1:0] h_beat_r;
+  logic [YBEAT_IDX_W-1:0] y_beat_r;
   logic [NSC_W-1:0] sc_r;
   logic [REUSE_W-1:0] pos_r;  // subcarrier within its group
   logic [SLOT_W-1:0] slot_r;  // slot of the group, for its y records
@@ -119,10 +119,10 @@ module jsd_sif_in
 
   always_comb begin
     kind_exp = KIND_H;
-    rec_last = hb_r == h_last_beat_r;
+    rec_last = h_beat_r == h_last_beat_r;
     if (state_r == S_Y) begin
       kind_exp = KIND_Y;
-      rec_last = yb_r == y_last_beat_r;
+      rec_last = y_beat_r == y_last_beat_r;
     end else if (state_r == S_SIGMA) begin
       kind_exp = KIND_SIGMA;
       rec_last = 1'b1;
@@ -160,7 +160,7 @@ module jsd_sif_in
   // A y record is queued only once the H register is empty or emptying, so
   // no y record overtakes the H of its group on the way to the channel store.
   assign hout_free = !hout_valid_r || i_hbeat_ready;
-  assign h_push_needed = state_r == S_H && (hb_r[0] || rec_last);
+  assign h_push_needed = state_r == S_H && (h_beat_r[0] || rec_last);
   assign y_push_needed = (state_r == S_Y && rec_last && !sigma_r) || state_r == S_SIGMA;
   assign room = (state_r != S_H || (i_slot_valid && !i_slot.marker))
       && (!h_push_needed || hout_free) && (!y_push_needed || (yout_free && hout_free));
@@ -210,7 +210,7 @@ module jsd_sif_in
     hout_nxt.eoj  = h_eoj_push;
     hout_nxt.last = h_push && rec_last;
     if (h_push) begin
-      if (hb_r[0]) begin
+      if (h_beat_r[0]) begin
         hout_nxt.data = {word1, word0, half_r};
       end else begin
         hout_nxt.data = {{2 * WORD_W{1'b0}}, word1, word0};
@@ -252,7 +252,7 @@ module jsd_sif_in
   always_comb begin
     for (int a = 0; a < NR_MAX; a++) begin
       y_words[a] = ybuf_r[a];
-      if (state_r == S_Y && a / WORDS_PER_BEAT == 32'(yb_r)) begin
+      if (state_r == S_Y && a / WORDS_PER_BEAT == 32'(y_beat_r)) begin
         y_words[a] = a % WORDS_PER_BEAT == 0 ? word0 : word1;
       end
     end
@@ -393,20 +393,20 @@ module jsd_sif_in
       for (int a = 0; a < NR_MAX; a++) begin
         y_mask_r[a] <= a < 32'(i_job.params.nr);
       end
-      hb_r       <= '0;
-      yb_r       <= '0;
+      h_beat_r   <= '0;
+      y_beat_r   <= '0;
       sc_r       <= '0;
       pos_r      <= '0;
       slot_end_r <= 1'b0;
     end else begin
       if (take && state_r == S_H) begin
-        hb_r <= rec_last ? '0 : hb_r + 1'b1;
-        if (!hb_r[0]) begin
+        h_beat_r <= rec_last ? '0 : h_beat_r + 1'b1;
+        if (!h_beat_r[0]) begin
           half_r <= {word1, word0};
         end
       end
       if (take && state_r == S_Y) begin
-        yb_r <= rec_last ? '0 : yb_r + 1'b1;
+        y_beat_r <= rec_last ? '0 : y_beat_r + 1'b1;
       end
       if (y_rec_end) begin
         sc_r  <= sc_r + 1'b1;
@@ -424,7 +424,7 @@ module jsd_sif_in
   always_ff @(posedge i_clk) begin
     if (take && state_r == S_Y) begin
       for (int a = 0; a < NR_MAX; a++) begin
-        if (a / WORDS_PER_BEAT == 32'(yb_r)) begin
+        if (a / WORDS_PER_BEAT == 32'(y_beat_r)) begin
           ybuf_r[a] <= a % WORDS_PER_BEAT == 0 ? word0 : word1;
         end
       end
