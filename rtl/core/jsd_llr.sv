@@ -74,8 +74,8 @@ module jsd_llr
     return a > b ? a : b;
   endfunction
 
-  // The compares of S2 are taken in 8-bit blocks, each an own compare and
-  // equality, joined from the top block down. Written as one operator,
+  // The compares of S2 are taken in 12-bit blocks, each with its own compare
+  // and equality, joined from the top block down. Written as one operator,
   // synthesis built each with a ripple chain over 24 bits, and the two
   // levels in series came within 83 ps of the clock alone.
   localparam int unsigned BLOCK_W = 12;

@@ -148,6 +148,7 @@ module jsd_pen
   assign o_sel_found  = sel_open != '0;
   assign o_sel_rank_i = sel_rank_i;
   assign o_sel_rank_q = PAM_W'(sel.diag - DIAG_W'(sel_rank_i));
+
   // The quadrature rank and the zig-zag levels of a selection follow one
   // cycle later, so that the search for the in-phase rank fills the cycle
   // of its own. The rank of the selection cycle serves only the checks that
@@ -203,12 +204,6 @@ module jsd_pen
   end
 
   // NEXT PAIRS OF THE VISITED LEVEL
-
-  // S2 reads the state of the visited level, which only the visit's own S4
-  // changes, and steps it for both outcomes. S3 selects the next pair of
-  // each step and S4 gives its zig-zag levels. The state written in S4
-  // comes from the outcome ports, which the engine drives with the same
-  // ranks.
   typedef struct packed {
     logic [DIAG_W-1:0]  diag;
     logic [PAM_MAX-1:0] alive;
@@ -253,8 +248,10 @@ module jsd_pen
     return open;
   endfunction
 
-  // S1 reads the visited level, S2 steps it for both outcomes, S3 searches
-  // for the next pair of each step and S4 gives its zig-zag levels.
+  // S1 reads the visited level, which only the visit's own S4 changes. S2
+  // steps it for both outcomes, S3 searches for the next pair of each step
+  // and S4 gives its zig-zag levels. The state written in S4 comes from the
+  // outcome ports, which the engine drives with the same ranks.
   logic                          s2_valid_r;
   logic [ DIAG_W-1:0]            s2_diag_r;
   logic [PAM_MAX-1:0]            s2_alive_r;

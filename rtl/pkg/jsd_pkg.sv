@@ -225,13 +225,13 @@ package jsd_pkg;
     logic signed [SAMPLE_W-1:0] re;
   } jsd_sample_t;
 
-  // R SLOT CONTENTS, ROW i COLUMN j AT [i][j], ONLY j >= i USED
+  // R SLOT CONTENTS
   typedef struct packed {
     logic [EXP_W-1:0]                         exponent;
     logic [NT_MAX-1:0][LEVEL_W-1:0]           perm;  // stream at level k+1
     logic [NT_MAX-1:0]                        singular;
     jsd_recip_t [NT_MAX-1:0]                  recip;
-    jsd_rval_t [NT_MAX-1:0][NT_MAX-1:0]       r;  // [row][column]
+    jsd_rval_t [NT_MAX-1:0][NT_MAX-1:0]       r;  // [row][column], column at or past row
   } jsd_rslot_t;
 
   typedef struct packed {
