@@ -976,8 +976,8 @@ Assertions
 Every unit carries concurrent assertions at the end of its module, and they
 run with every unit and top-level test. A few of them were
 shown to fire on a deliberate test bug, each applied to a copy of the tree
-by ``dv/mutants/probe.py``. A row of ``dv/mutants/probes.tsv`` changes one
-line of the copy and names the test that runs through it and the text that
+by ``dv/mutants/run.py --probes``. A row of ``dv/mutants/probes.tsv``
+changes one line of the copy and names the test that runs through it and the text that
 only the expected failure prints, which is the path of the assertion or
 the message of a testbench check. The script runs the test on an
 unmutated copy, which must pass, and then on the mutated copy, which must
@@ -986,8 +986,8 @@ counts as a failed row.
 
 .. code-block:: sh
 
-   python3 dv/mutants/probe.py
-   python3 dv/mutants/probe.py --sim verilator
+   python3 dv/mutants/run.py --probes
+   python3 dv/mutants/run.py --probes --sim verilator
 
 =====  =============================  ===============================================  ============
 probe  fires                          test bug                                         test
