@@ -106,12 +106,12 @@ synth_design = mkdir -p $(4) && \
 
 # EQUIVALENCE
 # $(1) work folder, $(2) top, $(3) file list, $(4) netlist, $(5) stages
-# folder of its synthesis
+# folder of its synthesis, $(6) modules kept as boxes in both designs
 EQUIV_THREADS ?= 2
 EQUIV_WALL_S ?= 3600
 equiv_design = EQUIV_CELL_LIBS="$(SYNTH_CELL_LIBS)" EQUIV_MACRO_LIBS="$(SYNTH_MACRO_LIBS)" \
 	EQUIV_THREADS=$(EQUIV_THREADS) EQUIV_WALL_S=$(EQUIV_WALL_S) \
-	tools/equiv.sh $(1) $(2) $(3) $(4) $(5)
+	tools/equiv.sh $(1) $(2) $(3) $(4) $(5) $(6)
 
 # NETLIST SIMULATION
 # The netlist starts from x, with the platform's cell models and no timing.
