@@ -106,31 +106,24 @@ qrd-equiv:
 	$(foreach part,$(QRD_PART_NAMES),module_$(part)=$(call qrd_module,$(part)); \
 	  parameters_$(part)="$(call qrd_parameters,$(part))"; netlist_$(part)=$(call qrd_equiv_netlist,$(part));) \
 	for part in $(QRD_EQUIV_PARTS); do \
-	  start=$$(date +%s); \
+	  start=$$(date +%s); boxes=; \
 	  if [ $$part = top ]; then \
-	    if [ $(NETLIST) = synth ]; then \
-	      netlist=$(QRD_PART_DIR)/unit.v; \
-	    else \
+	    module=jsd_qrd; parameters=; boxes="$(QRD_KEPT)"; netlist=$(QRD_PART_DIR)/unit.v; \
+	    if [ $(NETLIST) = routed ]; then \
 	      netlist=$(QRD_EQUIV_DIR)/top_routed.v; \
 	      test -s $(QRD_TOP_ROUTED) && cat $(QRD_PART_DIR)/top_wrapper.v $(QRD_TOP_ROUTED) > $$netlist \
 	        || { rm -f $$netlist; echo "qrd-equiv: no routed netlist of the top at $(QRD_TOP_ROUTED)"; }; \
 	    fi; \
-	    echo "equivalence of the QR top, $(NETLIST) netlist $$netlist"; \
-	    EQUIV_CELL_LIBS="$(SYNTH_CELL_LIBS)" EQUIV_MACRO_LIBS="$(SYNTH_MACRO_LIBS)" \
-	    EQUIV_THREADS=$(EQUIV_THREADS) EQUIV_WALL_S=$(EQUIV_WALL_S) \
-	      tools/equiv_boxed.sh $(QRD_EQUIV_DIR)/top jsd_qrd rtl/jsd_$(VARIANT).f $$netlist \
-	      $(QRD_SYNTH_DIR)/stages $(QRD_KEPT) || status=1; \
-	    kind=$(NETLIST); \
 	  else \
 	    eval "module=\$$module_$$part parameters=\$$parameters_$$part netlist=\$$netlist_$$part"; \
 	    test -n "$$module" || { echo "qrd-equiv: no part $$part"; exit 1; }; \
-	    list=$(QRD_EQUIV_DIR)/$$part.f; \
-	    $(call equiv_file_list,$$parameters,$$list); \
-	    echo "equivalence of $$part ($$module $$parameters), $(NETLIST) netlist $$netlist"; \
-	    $(call equiv_design,$(QRD_EQUIV_DIR)/$$part,$$module,$$list,$$netlist,$(QRD_SYNTH_DIR)/stages) || status=1; \
-	    kind=$(NETLIST); \
 	  fi; \
-	  printf "%-6s %-7s %6d s  %s\n" $$part $$kind $$(( $$(date +%s) - start )) \
+	  list=$(QRD_EQUIV_DIR)/$$part.f; \
+	  $(call equiv_file_list,$$parameters,$$list); \
+	  echo "equivalence of $$part ($$module $$parameters), $(NETLIST) netlist $$netlist"; \
+	  $(call equiv_design,$(QRD_EQUIV_DIR)/$$part,$$module,$$list,$$netlist,$(QRD_SYNTH_DIR)/stages,$$boxes) \
+	    || status=1; \
+	  printf "%-6s %-7s %6d s  %s\n" $$part $(NETLIST) $$(( $$(date +%s) - start )) \
 	    "$$(cat $(QRD_EQUIV_DIR)/$$part/result 2> /dev/null || echo 'not run: no result written')" \
 	    >> $(QRD_EQUIV_DIR)/summary.txt; \
 	done; \
