@@ -1055,7 +1055,7 @@ against their RTL (a step against ``jsd_qrd_step`` with its own ``P``), from
 the cut of the ``make qrd-synth`` netlist (``NETLIST=synth``) or from the
 part's final layout netlist (``NETLIST=routed``, the default). The top is
 proved as the unit's top with the loader and the steps as black boxes in
-both the netlist and the reference (``tools/equiv_boxed.sh``): from the
+both the netlist and the reference (``tools/equiv.sh``): from the
 synthesized netlist of the unit, or from the routed netlist of the cut
 inside the unit's top rebuilt around it (``syn/qrd_top_cut.py`` writes
 both the cut and that rebuilt top). Together the proofs cover every cell of
