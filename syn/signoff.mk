@@ -61,16 +61,17 @@ NETLIST_SCENARIO := $(DV_CASES)/back_to_back.scn
 # netlist does not keep, so it stays out of the netlist test.
 NETLIST_TB_LEAVE_OUT = dv/formal/jsd_eng_flow_bind.sv
 
+# The reset testbench takes the ports of the stream build under a define.
 ifeq ($(VARIANT),stream)
 NETLIST_GEN_OPTIONS := --build stream
 NETLIST_TB_TOP := jsd_tb_stream_top
 NETLIST_TB_SOURCES = $(filter-out $(NETLIST_TB_LEAVE_OUT),$(DV_STREAM_TB_COMMON)) $(DV_TB)/jsd_tb_stream_top.sv
-NETLIST_RESET_TB := jsd_netlist_stream_reset_tb
+NETLIST_RESET_DEFINES := -DJSD_NETLIST_STREAM
 else
 NETLIST_GEN_OPTIONS :=
 NETLIST_TB_TOP := jsd_tb_top
 NETLIST_TB_SOURCES = $(filter-out $(NETLIST_TB_LEAVE_OUT),$(DV_TB_COMMON)) $(DV_TB)/jsd_tb_top.sv
-NETLIST_RESET_TB := jsd_netlist_reset_tb
+NETLIST_RESET_DEFINES :=
 endif
 
 # A simulation passes only if it exits with 0 and prints TEST PASSED.
@@ -122,5 +123,5 @@ pnr-netlist-test: $(NETLIST_DIR)/jsd_top.v
 # Reset from an unknown start, with every control output checked
 pnr-netlist-reset: $(NETLIST_DIR)/jsd_top.v
 	@$(call netlist_run,pnr-netlist $(VARIANT) reset,\
-	  $(call sim_netlist,$(NETLIST_RESET_TB),ENGINES=$(NETLIST_ENGINES),$(NETLIST_SOURCES) dv/netlist/$(NETLIST_RESET_TB).sv,$(SEED)),\
+	  $(call sim_netlist,jsd_netlist_reset_tb,ENGINES=$(NETLIST_ENGINES),$(NETLIST_SOURCES) $(NETLIST_RESET_DEFINES) dv/netlist/jsd_netlist_reset_tb.sv,$(SEED)),\
 	  $(NETLIST_DIR)/reset.log)

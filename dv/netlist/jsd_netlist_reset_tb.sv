@@ -1,14 +1,21 @@
 `timescale 1ns / 1ps
-// Reset of the mm netlist from an unknown start, with every control output checked.
+// Reset of the netlist from an unknown start, with every control output checked.
 module jsd_netlist_reset_tb #(
-  parameter int unsigned ENGINES       = 1,
-  parameter int unsigned RESET_CYCLES  = 8,
-  parameter int unsigned IDLE_CYCLES   = 32
+  parameter int unsigned ENGINES      = 1,
+  parameter int unsigned RESET_CYCLES = 8,
+  parameter int unsigned IDLE_CYCLES  = 32
 );
 
+  // The stream build is selected by JSD_NETLIST_STREAM, since its bus ports
+  // differ from the mm build's.
+`ifdef JSD_NETLIST_STREAM
+  localparam int unsigned DATA_W    = 64;
+  localparam int unsigned IN_USER_W = 18;
+`else
   localparam int unsigned ADDR_W = 40;
   localparam int unsigned ID_W   = 4;
   localparam int unsigned DATA_W = 128;
+`endif
 
   // CLOCK
   logic i_clk;
@@ -18,63 +25,83 @@ module jsd_netlist_reset_tb #(
   always #1.389 i_clk = ~i_clk;
 
   // REQUESTER SIDE
-  // Only the requesters' valids and selects are held low, as the bus
+  // Only the valids and selects of the requesters are held low, as the bus
   // protocols ask in reset. Every other input stays x, so no control output
   // can lean on a data, address or ready input of an idle bus.
-  logic                apb_psel = 1'b0;
-  logic                apb_penable = 1'b0;
-  logic                axi_rvalid = 1'b0;
-  logic                axi_bvalid = 1'b0;
-  logic                apb_pwrite;
-  logic [11:0]         apb_paddr;
-  logic [31:0]         apb_pwdata;
-  logic [3:0]          apb_pstrb;
-  logic [2:0]          apb_pprot;
-  logic                axi_arready;
-  logic                axi_awready;
-  logic                axi_wready;
-  logic [ID_W-1:0]     axi_rid;
-  logic [DATA_W-1:0]   axi_rdata;
-  logic [1:0]          axi_rresp;
-  logic                axi_rlast;
-  logic [ID_W-1:0]     axi_bid;
-  logic [1:0]          axi_bresp;
+  logic                 apb_psel = 1'b0;
+  logic                 apb_penable = 1'b0;
+  logic                 apb_pwrite;
+  logic [11:0]          apb_paddr;
+  logic [31:0]          apb_pwdata;
+  logic [3:0]           apb_pstrb;
+  logic [2:0]           apb_pprot;
+`ifdef JSD_NETLIST_STREAM
+  logic                 s_axis_tvalid = 1'b0;
+  logic [DATA_W-1:0]    s_axis_tdata;
+  logic [IN_USER_W-1:0] s_axis_tuser;
+  logic                 s_axis_tlast;
+  logic                 m_axis_tready;
+`else
+  logic                 axi_rvalid = 1'b0;
+  logic                 axi_bvalid = 1'b0;
+  logic                 axi_arready;
+  logic                 axi_awready;
+  logic                 axi_wready;
+  logic [ID_W-1:0]      axi_rid;
+  logic [DATA_W-1:0]    axi_rdata;
+  logic [1:0]           axi_rresp;
+  logic                 axi_rlast;
+  logic [ID_W-1:0]      axi_bid;
+  logic [1:0]           axi_bresp;
+`endif
 
   // CONTROL OUTPUTS
-  logic                apb_pready;
-  logic                apb_pslverr;
-  logic                irq;
-  logic                axi_arvalid;
-  logic                axi_rready;
-  logic                axi_awvalid;
-  logic                axi_wvalid;
-  logic                axi_bready;
-  logic                trc_disp_valid;
-  logic                trc_rel_valid;
+  logic                 apb_pready;
+  logic                 apb_pslverr;
+  logic                 irq;
+  logic                 trc_disp_valid;
+  logic                 trc_rel_valid;
+`ifdef JSD_NETLIST_STREAM
+  logic                 s_axis_tready;
+  logic                 m_axis_tvalid;
+`else
+  logic                 axi_arvalid;
+  logic                 axi_rready;
+  logic                 axi_awvalid;
+  logic                 axi_wvalid;
+  logic                 axi_bready;
+`endif
 
   // DATA OUTPUTS
-  logic [31:0]         apb_prdata;
-  logic [ID_W-1:0]     axi_arid;
-  logic [ADDR_W-1:0]   axi_araddr;
-  logic [7:0]          axi_arlen;
-  logic [2:0]          axi_arsize;
-  logic [1:0]          axi_arburst;
-  logic [3:0]          axi_arcache;
-  logic [2:0]          axi_arprot;
-  logic [ID_W-1:0]     axi_awid;
-  logic [ADDR_W-1:0]   axi_awaddr;
-  logic [7:0]          axi_awlen;
-  logic [2:0]          axi_awsize;
-  logic [1:0]          axi_awburst;
-  logic [3:0]          axi_awcache;
-  logic [2:0]          axi_awprot;
-  logic [DATA_W-1:0]   axi_wdata;
-  logic [DATA_W/8-1:0] axi_wstrb;
-  logic                axi_wlast;
-  logic [5:0]          trc_disp_job;
-  logic [15:0]         trc_disp_sc;
-  logic [5:0]          trc_rel_job;
-  logic [15:0]         trc_rel_sc;
+  logic [31:0]          apb_prdata;
+  logic [5:0]           trc_disp_job;
+  logic [15:0]          trc_disp_sc;
+  logic [5:0]           trc_rel_job;
+  logic [15:0]          trc_rel_sc;
+`ifdef JSD_NETLIST_STREAM
+  logic [DATA_W-1:0]    m_axis_tdata;
+  logic [DATA_W/8-1:0]  m_axis_tkeep;
+  logic [5:0]           m_axis_tuser;
+  logic                 m_axis_tlast;
+`else
+  logic [ID_W-1:0]      axi_arid;
+  logic [ADDR_W-1:0]    axi_araddr;
+  logic [7:0]           axi_arlen;
+  logic [2:0]           axi_arsize;
+  logic [1:0]           axi_arburst;
+  logic [3:0]           axi_arcache;
+  logic [2:0]           axi_arprot;
+  logic [ID_W-1:0]      axi_awid;
+  logic [ADDR_W-1:0]    axi_awaddr;
+  logic [7:0]           axi_awlen;
+  logic [2:0]           axi_awsize;
+  logic [1:0]           axi_awburst;
+  logic [3:0]           axi_awcache;
+  logic [2:0]           axi_awprot;
+  logic [DATA_W-1:0]    axi_wdata;
+  logic [DATA_W/8-1:0]  axi_wstrb;
+  logic                 axi_wlast;
+`endif
 
   // DUT
   jsd_top #(
@@ -93,6 +120,19 @@ module jsd_netlist_reset_tb #(
     .o_apb_prdata     (apb_prdata),
     .o_apb_pslverr    (apb_pslverr),
     .o_irq            (irq),
+`ifdef JSD_NETLIST_STREAM
+    .i_s_axis_tvalid  (s_axis_tvalid),
+    .o_s_axis_tready  (s_axis_tready),
+    .i_s_axis_tdata   (s_axis_tdata),
+    .i_s_axis_tuser   (s_axis_tuser),
+    .i_s_axis_tlast   (s_axis_tlast),
+    .o_m_axis_tvalid  (m_axis_tvalid),
+    .i_m_axis_tready  (m_axis_tready),
+    .o_m_axis_tdata   (m_axis_tdata),
+    .o_m_axis_tkeep   (m_axis_tkeep),
+    .o_m_axis_tuser   (m_axis_tuser),
+    .o_m_axis_tlast   (m_axis_tlast),
+`else
     .o_axi_arvalid    (axi_arvalid),
     .i_axi_arready    (axi_arready),
     .o_axi_arid       (axi_arid),
@@ -126,6 +166,7 @@ module jsd_netlist_reset_tb #(
     .o_axi_bready     (axi_bready),
     .i_axi_bid        (axi_bid),
     .i_axi_bresp      (axi_bresp),
+`endif
     .o_trc_disp_valid (trc_disp_valid),
     .o_trc_disp_job   (trc_disp_job),
     .o_trc_disp_sc    (trc_disp_sc),
@@ -135,20 +176,33 @@ module jsd_netlist_reset_tb #(
   );
 
   // CHECKS
+`ifdef JSD_NETLIST_STREAM
+  localparam int unsigned CONTROLS = 7;
+`else
   localparam int unsigned CONTROLS = 10;
+`endif
 
   typedef string names_t[CONTROLS];
 
   localparam names_t CONTROL_NAMES = '{
-    "o_apb_pready", "o_apb_pslverr", "o_irq", "o_axi_arvalid", "o_axi_rready",
-    "o_axi_awvalid", "o_axi_wvalid", "o_axi_bready", "o_trc_disp_valid", "o_trc_rel_valid"
+`ifdef JSD_NETLIST_STREAM
+    "o_s_axis_tready", "o_m_axis_tvalid",
+`else
+    "o_axi_arvalid", "o_axi_rready", "o_axi_awvalid", "o_axi_wvalid", "o_axi_bready",
+`endif
+    "o_apb_pready", "o_apb_pslverr", "o_irq", "o_trc_disp_valid", "o_trc_rel_valid"
   };
 
   int unsigned errors = 0;
 
+  // Bit i is the output named by CONTROL_NAMES[i].
   function automatic logic [CONTROLS-1:0] controls();
-    return {trc_rel_valid, trc_disp_valid, axi_bready, axi_wvalid, axi_awvalid, axi_rready,
-            axi_arvalid, irq, apb_pslverr, apb_pready};
+    return {trc_rel_valid, trc_disp_valid, irq, apb_pslverr, apb_pready,
+`ifdef JSD_NETLIST_STREAM
+            m_axis_tvalid, s_axis_tready};
+`else
+            axi_bready, axi_wvalid, axi_awvalid, axi_rready, axi_arvalid};
+`endif
   endfunction
 
   // Every control output is sampled just before the rising edge. In reset the
