@@ -11,11 +11,16 @@ proc read_text {file} {
   return $text
 }
 
-proc results_value {text name} {
-  if {![regexp -line "^$name (\\S+)" $text -> value]} {
-    error "results report has no $name"
+# First match of a line pattern in a report, or an error that names the report
+proc report_value {text pattern report name} {
+  if {![regexp -line $pattern $text -> value]} {
+    error "$report report has no $name"
   }
   return $value
+}
+
+proc results_value {text name} {
+  return [report_value $text "^$name (\\S+)" results $name]
 }
 
 # Cells, registers, macros and kept instances of each module of the cell report
@@ -110,22 +115,13 @@ set estimate [read_text $out_dir/estimate.rpt]
 if {[llength $paths] == 0} {
   error "path report has no timed path"
 }
-if {![regexp -line {^Path from .* slack (\S+)$} $estimate -> estimate_slack]} {
-  error "layout estimate report has no path"
-}
-if {![regexp -line {^Module \S+: period ([\d.]+)} $estimate -> period]} {
-  error "layout estimate report has no period"
-}
+set estimate_slack [report_value $estimate {^Path from .* slack (\S+)$} "layout estimate" path]
+set period [report_value $estimate {^Module \S+: period ([\d.]+)} "layout estimate" period]
 set wire_figures {}
 foreach figure {wire_capacitance wire_resistance wire_per_sink wire_per_um} {
-  if {![regexp -line "^Figures .* $figure (\\S+)" $estimate -> value]} {
-    error "layout estimate report has no $figure"
-  }
-  lappend wire_figures $value
+  lappend wire_figures [report_value $estimate "^Figures .* $figure (\\S+)" "layout estimate" $figure]
 }
-if {![regexp -line {^Figures .*\(a tree of ([\d.]+) ps} $estimate -> clock_tree]} {
-  error "layout estimate report has no clock tree"
-}
+set clock_tree [report_value $estimate {^Figures .*\(a tree of ([\d.]+) ps} "layout estimate" "clock tree"]
 
 # SUMMARY
 
