@@ -1,14 +1,4 @@
 #!/usr/bin/env python3
-"""Cut the top of the sorted QR out of its netlist for layout by part.
-
-The loader and the column steps are laid out alone, so their instances are
-taken out of the unit's top, and every bit that links one of them to the
-rest of the top becomes a port of the new module. A bit that only links kept
-instances to each other or to the unit's own ports stays out of it. A second
-file holds the unit's top again, built from the new module and the kept
-instances, for the equivalence proof of the routed cut.
-"""
-
 import argparse
 import re
 import sys
