@@ -29,6 +29,7 @@ rtl/core/jsd_qhy_mac.sv
 rtl/core/jsd_qhy_clip.sv
 rtl/core/jsd_qhy.sv
 rtl/core/jsd_disp_adm.sv
+rtl/core/jsd_disp_intake.sv
 rtl/core/jsd_disp.sv
 rtl/core/jsd_pen.sv
 rtl/core/jsd_llr.sv

@@ -73,22 +73,12 @@ module jsd_disp
   localparam int unsigned COST_END = OUT_BYTES < CHUNK_BYTES ? COST_CHUNK : 0;
   localparam int unsigned COST_ROW = 6;  // two cycles per row on the row port
   localparam int unsigned COST_SOFT = COST_CHUNK > COST_ROW ? COST_CHUNK : COST_ROW;
-  localparam int unsigned HARD_HEAD_BYTES = 4;  // metric and exponent of a hard record
   localparam int unsigned MAX_CHUNKS = 7;  // largest count of the 3-bit chunk counter
-  localparam int unsigned ENDS_W = 2;  // end markers counted ahead of an entry
 
   // The head's own search end plus its largest record must fit its deadline.
   if (LOAD_DRAIN_CYCLES + MAX_CHUNKS * COST_SOFT / 3 + 1 > DEADLINE_SLACK) begin : g_overhead_check
     $error("jsd_disp: LOAD_DRAIN_CYCLES leaves no room for the output of a record");
   end
-
-  // Vector record with the kill decision taken at its R request.
-  typedef struct packed {
-    jsd_vrec_t         vrec;
-    logic              killed;
-    logic [COST_W-1:0] cost3;   // release time, worked out before the queue
-    logic [ENDS_W-1:0] ends;    // end markers right ahead of it, saturated
-  } rec_t;
 
   // R as held here, upper triangle only.
   typedef struct packed {
@@ -121,36 +111,6 @@ module jsd_disp
     return r;
   endfunction
 
-  // Release time of a reorder-buffer entry. The output takes COST_CHUNK
-  // thirds of a cycle per chunk at the assumed rate. The buffer's one row
-  // port also writes and reads one row per 16-lane result beat, so a soft
-  // record is charged the larger of the two per beat. A killed entry still
-  // takes a release cycle, an end marker one chunk, and a hard record one
-  // row each way.
-  function automatic logic [COST_W-1:0] cost3_of(logic out_hard, logic [NT_W-1:0] nt,
-                                                 logic [NT_MAX-1:0][QAM_W-1:0] qam, logic eoj,
-                                                 logic killed);
-    logic [6:0] bytes;
-    logic [2:0] chunks;
-    if (eoj) begin
-      return COST_W'(COST_END);
-    end
-    if (killed) begin
-      return COST_W'(COST_KILLED);
-    end
-    if (out_hard) begin
-      bytes  = 7'(HARD_HEAD_BYTES) + ((7'(nt) + 7'd1) >> 1 << 2);
-      chunks = 3'((bytes + 7'(CHUNK_BYTES - 1)) >> $clog2(CHUNK_BYTES));
-      return chunks == 3'd1 ? COST_W'(COST_SOFT) : COST_W'(chunks) * COST_W'(COST_CHUNK);
-    end
-    bytes = '0;
-    for (int s = 0; s < NT_MAX; s++) begin
-      bytes = bytes + {3'b000, qam[s], 1'b0};
-    end
-    chunks = 3'((bytes + 7'(CHUNK_BYTES - 1)) >> $clog2(CHUNK_BYTES));
-    return COST_W'(chunks) * COST_W'(COST_SOFT);
-  endfunction
-
   function automatic prep_t prep_of(logic [BUDGET_W-1:0] budget, logic [NT_W-1:0] nt,
                                     logic [NT_MAX-1:0][QAM_W-1:0] qam, logic [COST_W-1:0] cost3,
                                     logic [NT_MAX-1:0][LEVEL_W-1:0] perm);
@@ -178,133 +138,48 @@ module jsd_disp
     end
   end
 
-  // INPUT QUEUE
-  logic            a_valid;
-  logic            a_pop;
-  jsd_vrec_t       a_vrec;
-  logic            a_push_ready;
-  logic      [1:0] in_count;
+  // INTAKE
+  logic                   wait_valid;
+  logic                   wait_pop;
+  jsd_vrec_t              wait_vrec;
+  logic                   wait_killed;
+  logic      [COST_W-1:0] wait_cost3;
+  logic      [COST_W-1:0] wait_backlog3;
+  logic                   wait_live;
 
-  jsd_fifo #(
-      .WIDTH($bits(jsd_vrec_t)),
-      .DEPTH(2)
-  ) u_in_fifo (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_push_valid(i_vrec_valid && run_r),
-      .o_push_ready(a_push_ready),
-      .i_push_data (i_vrec),
-      .o_pop_valid (a_valid),
-      .i_pop_ready (a_pop),
-      .o_pop_data  (a_vrec),
-      .o_count     (in_count)
+  jsd_disp_intake #(
+      .COST_W     (COST_W),
+      .COST_KILLED(COST_KILLED),
+      .COST_CHUNK (COST_CHUNK),
+      .COST_END   (COST_END),
+      .COST_SOFT  (COST_SOFT)
+  ) u_intake (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_run              (run_r),
+      .i_killed           (i_killed),
+      .i_vrec_valid       (i_vrec_valid),
+      .o_vrec_ready       (o_vrec_ready),
+      .i_vrec             (i_vrec),
+      .o_rreq_valid       (o_rreq_valid),
+      .i_rreq_ready       (i_rreq_ready),
+      .o_rreq             (o_rreq),
+      .o_jobend_valid     (o_jobend_valid),
+      .i_jobend_ready     (i_jobend_ready),
+      .o_jobend_job       (o_jobend_job),
+      .i_jobend_done_valid(i_jobend_done_valid),
+      .i_jobend_done_job  (i_jobend_done_job),
+      .o_wait_valid       (wait_valid),
+      .i_wait_pop         (wait_pop),
+      .o_wait_vrec        (wait_vrec),
+      .o_wait_killed      (wait_killed),
+      .o_wait_cost3       (wait_cost3),
+      .o_wait_backlog3    (wait_backlog3)
   );
 
-  assign o_vrec_ready = a_push_ready && run_r;
-
-  // R REQUEST AND JOB END
-  // The read bit is fixed in the first cycle the request is shown, so the
-  // request holds still even if the job is killed while it waits.
-  logic w_push_ready;
-  logic w_push;
-  rec_t w_push_rec;
-  logic rreq_shown_r;
-  logic rreq_read_r;
-  logic rreq_read;
-  logic rreq_fire;
-  logic jobend_sent_r;
-  logic jobend_done_r;
-  logic jobend_done_now;
-
-  assign rreq_read = rreq_shown_r ? rreq_read_r : !i_killed[a_vrec.job];
-  assign o_rreq_valid = a_valid && !a_vrec.eoj && w_push_ready;
-  assign o_rreq.slot = a_vrec.slot;
-  assign o_rreq.read = rreq_read;
-  assign rreq_fire = o_rreq_valid && i_rreq_ready;
-
-  assign o_jobend_valid = a_valid && a_vrec.eoj && !jobend_sent_r;
-  assign o_jobend_job = a_vrec.job;
-  assign jobend_done_now = jobend_done_r
-      || (jobend_sent_r && i_jobend_done_valid && i_jobend_done_job == a_vrec.job);
-
-  assign a_pop = rreq_fire || (a_valid && a_vrec.eoj && jobend_done_now && w_push_ready);
-  assign w_push = a_pop;
-
-  // END MARKERS AHEAD
-  logic [ENDS_W-1:0] ends_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ends_r <= '0;
-    end else if (w_push) begin
-      if (!a_vrec.eoj) begin
-        ends_r <= '0;
-      end else if (ends_r != '1) begin
-        ends_r <= ends_r + 1'b1;
-      end
-    end
-  end
-
-  always_comb begin
-    w_push_rec.vrec = a_vrec;
-    w_push_rec.killed = a_vrec.eoj ? i_killed[a_vrec.job] : !rreq_read;
-    w_push_rec.cost3 =
-        cost3_of(a_vrec.vp.out_hard, a_vrec.vp.nt, a_vrec.vp.qam, a_vrec.eoj, w_push_rec.killed);
-    w_push_rec.ends = a_vrec.eoj ? '0 : ends_r;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rreq_shown_r  <= 1'b0;
-      rreq_read_r   <= 1'b0;
-      jobend_sent_r <= 1'b0;
-      jobend_done_r <= 1'b0;
-    end else begin
-      if (a_pop) begin
-        rreq_shown_r <= 1'b0;
-      end else if (o_rreq_valid) begin
-        rreq_shown_r <= 1'b1;
-        rreq_read_r  <= rreq_read;
-      end
-      if (a_pop) begin
-        jobend_sent_r <= 1'b0;
-        jobend_done_r <= 1'b0;
-      end else begin
-        if (o_jobend_valid && i_jobend_ready) begin
-          jobend_sent_r <= 1'b1;
-        end
-        if (jobend_done_now) begin
-          jobend_done_r <= 1'b1;
-        end
-      end
-    end
-  end
-
-  // WAITING QUEUE
-  // Records whose R request has been taken, oldest first. The head is the
-  // next one to get a reorder-buffer entry.
-  logic b_valid;
-  logic b_pop;
-  rec_t b_rec;
-  logic b_live;
-  logic [2:0] wait_count;
-
-  jsd_fifo #(
-      .WIDTH($bits(rec_t)),
-      .DEPTH(4)
-  ) u_wait_fifo (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_push_valid(w_push),
-      .o_push_ready(w_push_ready),
-      .i_push_data (w_push_rec),
-      .o_pop_valid (b_valid),
-      .i_pop_ready (b_pop),
-      .o_pop_data  (b_rec),
-      .o_count     (wait_count)
-  );
-
-  assign b_live = !b_rec.vrec.eoj && !b_rec.killed;
+  // The head of the waiting queue is the next record to get a reorder-buffer
+  // entry.
+  assign wait_live = !wait_vrec.eoj && !wait_killed;
 
   // R RESPONSE HOLD
   // Responses come in the order of the live records, so the held response
@@ -314,7 +189,7 @@ module jsd_disp
   logic   rrsp_fire;
   rhold_t r_head;
   logic   r_head_valid;
-  logic   b_move;
+  logic   wait_move;
   rhold_t rrsp_packed;
 
   // Only the upper triangle, the reciprocals and the permutation are kept.
@@ -341,7 +216,7 @@ module jsd_disp
     if (!i_rst_n) begin
       r_hold_valid_r <= 1'b0;
     end else begin
-      r_hold_valid_r <= (r_hold_valid_r && !b_move) || rrsp_fire;
+      r_hold_valid_r <= (r_hold_valid_r && !wait_move) || rrsp_fire;
     end
   end
 
@@ -352,22 +227,22 @@ module jsd_disp
   end
 
   // HEAD STATE
-  logic                c_valid_r;
-  logic                c_granted_r;
-  rec_t                c_rec_r;
-  rhold_t              c_r_r;
-  prep_t               c_prep_r;
-  logic   [ ROB_W-1:0] c_tag_r;
-  logic   [BEAT_W-1:0] c_beat_r;
-  logic                c_waiting;
-  logic                c_last_now;
-  logic                c_can_load;
-  logic                grant;
+  logic                   head_valid_r;
+  logic                   head_granted_r;
+  jsd_vrec_t              head_vrec_r;
+  rhold_t                 head_r_r;
+  prep_t                  head_prep_r;
+  logic      [ ROB_W-1:0] head_tag_r;
+  logic      [BEAT_W-1:0] head_beat_r;
+  logic                   head_waiting;
+  logic                   head_last_now;
+  logic                   head_can_load;
+  logic                   grant;
 
-  assign c_waiting = c_valid_r && !c_granted_r;
-  assign c_last_now = (grant && c_prep_r.beats_m1 == '0)
-      || (c_granted_r && c_beat_r == c_prep_r.beats_m1);
-  assign c_can_load = !c_valid_r || c_last_now;
+  assign head_waiting = head_valid_r && !head_granted_r;
+  assign head_last_now = (grant && head_prep_r.beats_m1 == '0)
+      || (head_granted_r && head_beat_r == head_prep_r.beats_m1);
+  assign head_can_load = !head_valid_r || head_last_now;
 
   // REORDER BUFFER ALLOCATION
   // A killed record or end marker is allocated only when no vector waits
@@ -375,32 +250,32 @@ module jsd_disp
   logic                     alloc_valid_r;
   jsd_robmeta_t             alloc_r;
   logic                     alloc_fire;
-  logic                     b_alloc_done_r;
-  logic         [ROB_W-1:0] b_tag_r;
+  logic                     wait_alloc_done_r;
+  logic         [ROB_W-1:0] wait_alloc_tag_r;
   logic                     alloc_start;
   jsd_robmeta_t             alloc_meta;
 
   assign alloc_fire = alloc_valid_r && i_alloc_ready;
-  assign alloc_start = b_valid && !alloc_valid_r && !b_alloc_done_r
-      && (b_live ? r_head_valid : !c_waiting);
+  assign alloc_start = wait_valid && !alloc_valid_r && !wait_alloc_done_r
+      && (wait_live ? r_head_valid : !head_waiting);
 
   always_comb begin
     alloc_meta           = '0;
-    alloc_meta.job       = b_rec.vrec.job;
-    alloc_meta.sc        = b_rec.vrec.sc;
-    alloc_meta.eoj       = b_rec.vrec.eoj;
-    alloc_meta.bad       = b_rec.vrec.bad;
-    alloc_meta.killed    = b_rec.killed;
-    alloc_meta.nt        = b_rec.vrec.vp.nt;
-    alloc_meta.qam       = b_rec.vrec.vp.qam;
-    alloc_meta.perm      = b_live ? r_head.perm : '0;
-    alloc_meta.out_hard  = b_rec.vrec.vp.out_hard;
-    alloc_meta.clip      = b_rec.vrec.vp.clip;
-    alloc_meta.llr_shift = b_rec.vrec.vp.llr_shift;
-    alloc_meta.sigma2inv = b_rec.vrec.sigma2inv;
-    alloc_meta.exponent  = b_rec.vrec.exponent;
-    alloc_meta.unbounded = b_rec.vrec.vp.unbounded;
-    alloc_meta.budget    = b_rec.vrec.vp.budget;
+    alloc_meta.job       = wait_vrec.job;
+    alloc_meta.sc        = wait_vrec.sc;
+    alloc_meta.eoj       = wait_vrec.eoj;
+    alloc_meta.bad       = wait_vrec.bad;
+    alloc_meta.killed    = wait_killed;
+    alloc_meta.nt        = wait_vrec.vp.nt;
+    alloc_meta.qam       = wait_vrec.vp.qam;
+    alloc_meta.perm      = wait_live ? r_head.perm : '0;
+    alloc_meta.out_hard  = wait_vrec.vp.out_hard;
+    alloc_meta.clip      = wait_vrec.vp.clip;
+    alloc_meta.llr_shift = wait_vrec.vp.llr_shift;
+    alloc_meta.sigma2inv = wait_vrec.sigma2inv;
+    alloc_meta.exponent  = wait_vrec.exponent;
+    alloc_meta.unbounded = wait_vrec.vp.unbounded;
+    alloc_meta.budget    = wait_vrec.vp.budget;
   end
 
   always_ff @(posedge i_clk) begin
@@ -419,16 +294,13 @@ module jsd_disp
   logic [COST_W-1:0] alloc_cost3_r;  // with the end markers ahead
   logic [COST_W-1:0] alloc_out3_r;  // its own
   logic              alloc_live_r;
-  logic [COST_W-1:0] ends_cost3;
-
-  assign ends_cost3 = COST_W'(b_rec.ends) * COST_W'(COST_END);
 
   always_ff @(posedge i_clk) begin
     if (alloc_start) begin
       alloc_r       <= alloc_meta;
-      alloc_cost3_r <= b_rec.cost3 + ends_cost3;
-      alloc_out3_r  <= b_rec.cost3;
-      alloc_live_r  <= b_live;
+      alloc_cost3_r <= wait_backlog3;
+      alloc_out3_r  <= wait_cost3;
+      alloc_live_r  <= wait_live;
     end
   end
 
@@ -437,24 +309,22 @@ module jsd_disp
 
   // A live record moves to the head when its entry is allocated and the
   // head is free, or frees in this cycle with its last load beat.
-  logic             b_move_now;
   logic [ROB_W-1:0] move_tag;
 
-  assign b_move_now = b_valid && b_live && c_can_load && ((alloc_fire) || b_alloc_done_r);
-  assign b_move     = b_move_now;
-  assign move_tag   = b_alloc_done_r ? b_tag_r : i_alloc_tag;
-  assign b_pop      = b_move || (alloc_fire && !b_live);
+  assign wait_move = wait_valid && wait_live && head_can_load && (alloc_fire || wait_alloc_done_r);
+  assign move_tag  = wait_alloc_done_r ? wait_alloc_tag_r : i_alloc_tag;
+  assign wait_pop  = wait_move || (alloc_fire && !wait_live);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      b_alloc_done_r <= 1'b0;
-      b_tag_r        <= '0;
+      wait_alloc_done_r <= 1'b0;
+      wait_alloc_tag_r  <= '0;
     end else begin
-      if (b_move) begin
-        b_alloc_done_r <= 1'b0;
-      end else if (alloc_fire && b_live) begin
-        b_alloc_done_r <= 1'b1;
-        b_tag_r        <= i_alloc_tag;
+      if (wait_move) begin
+        wait_alloc_done_r <= 1'b0;
+      end else if (alloc_fire && wait_live) begin
+        wait_alloc_done_r <= 1'b1;
+        wait_alloc_tag_r  <= i_alloc_tag;
       end
     end
   end
@@ -488,7 +358,7 @@ module jsd_disp
       .o_grant_index(ctx_index)
   );
 
-  assign grant = c_waiting && admit && ctx_any_r;
+  assign grant = head_waiting && admit && ctx_any_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -505,45 +375,45 @@ module jsd_disp
   end
 
   // HEAD REGISTERS
-  logic [ENG_W-1:0] c_engine_r;
-  logic [CTX_W-1:0] c_ctx_r;
+  logic [ENG_W-1:0] head_engine_r;
+  logic [CTX_W-1:0] head_ctx_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      c_valid_r   <= 1'b0;
-      c_granted_r <= 1'b0;
-      c_beat_r    <= '0;
-      c_engine_r  <= '0;
-      c_ctx_r     <= '0;
+      head_valid_r   <= 1'b0;
+      head_granted_r <= 1'b0;
+      head_beat_r    <= '0;
+      head_engine_r  <= '0;
+      head_ctx_r     <= '0;
     end else begin
-      if (b_move) begin
-        c_valid_r   <= 1'b1;
-        c_granted_r <= 1'b0;
-        c_beat_r    <= '0;
-      end else if (c_last_now) begin
-        c_valid_r   <= 1'b0;
-        c_granted_r <= 1'b0;
+      if (wait_move) begin
+        head_valid_r   <= 1'b1;
+        head_granted_r <= 1'b0;
+        head_beat_r    <= '0;
+      end else if (head_last_now) begin
+        head_valid_r   <= 1'b0;
+        head_granted_r <= 1'b0;
       end else if (grant) begin
-        c_granted_r <= 1'b1;
-        c_beat_r    <= BEAT_W'(1);
-      end else if (c_granted_r) begin
-        c_beat_r <= c_beat_r + 1'b1;
+        head_granted_r <= 1'b1;
+        head_beat_r    <= BEAT_W'(1);
+      end else if (head_granted_r) begin
+        head_beat_r <= head_beat_r + 1'b1;
       end
       if (grant) begin
-        c_engine_r <= ENG_W'(ctx_index >> CTX_W);
-        c_ctx_r    <= ctx_index[CTX_W-1:0];
+        head_engine_r <= ENG_W'(ctx_index >> CTX_W);
+        head_ctx_r    <= ctx_index[CTX_W-1:0];
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (b_move) begin
-      c_rec_r <= b_rec;
-      c_r_r <= r_head;
-      c_prep_r <= prep_of(
-          b_rec.vrec.vp.budget, b_rec.vrec.vp.nt, b_rec.vrec.vp.qam, b_rec.cost3, r_head.perm
+    if (wait_move) begin
+      head_vrec_r <= wait_vrec;
+      head_r_r <= r_head;
+      head_prep_r <= prep_of(
+          wait_vrec.vp.budget, wait_vrec.vp.nt, wait_vrec.vp.qam, wait_cost3, r_head.perm
       );
-      c_tag_r <= move_tag;
+      head_tag_r <= move_tag;
     end
   end
 
@@ -570,15 +440,15 @@ module jsd_disp
       .i_alloc_live    (alloc_live_r),
       .i_end_valid     (adm_end_valid),
       .i_grant_valid   (grant),
-      .i_grant_tag     (c_tag_r),
+      .i_grant_tag     (head_tag_r),
       .i_rel_valid     (i_rel_valid),
       .i_rel_tag       (i_rel_tag),
-      .i_head_valid    (c_waiting),
-      .i_head_unbounded(c_rec_r.vrec.vp.unbounded),
-      .i_head_cost3    (c_prep_r.cost3),
-      .i_head_deadline3(c_prep_r.deadline3),
-      .i_head_search3  (c_prep_r.search3),
-      .i_behind_valid  (b_alloc_done_r),
+      .i_head_valid    (head_waiting),
+      .i_head_unbounded(head_vrec_r.vp.unbounded),
+      .i_head_cost3    (head_prep_r.cost3),
+      .i_head_deadline3(head_prep_r.deadline3),
+      .i_head_search3  (head_prep_r.search3),
+      .i_behind_valid  (wait_alloc_done_r),
       .i_behind_cost3  (alloc_cost3_r),
       .o_admit         (admit)
   );
@@ -589,35 +459,35 @@ module jsd_disp
   logic                               beat_now;
   logic      [BEAT_W-1:0]             beat_index;
   jsd_load_t                          beat;
-  jsd_rval_t [NT_MAX-1:0][NT_MAX-1:0] c_r_full;
+  jsd_rval_t [NT_MAX-1:0][NT_MAX-1:0] head_r_full;
 
-  assign beat_now   = grant || (c_granted_r && c_valid_r);
-  assign beat_index = grant ? '0 : c_beat_r;
-  assign c_r_full   = unpack_r(c_r_r.tri_val);
+  assign beat_now = grant || (head_granted_r && head_valid_r);
+  assign beat_index = grant ? '0 : head_beat_r;
+  assign head_r_full = unpack_r(head_r_r.tri_val);
 
   always_comb begin
     int row;
     beat                 = '0;
-    beat.engine          = grant ? ENG_W'(ctx_index >> CTX_W) : c_engine_r;
-    beat.ctx             = grant ? ctx_index[CTX_W-1:0] : c_ctx_r;
+    beat.engine          = grant ? ENG_W'(ctx_index >> CTX_W) : head_engine_r;
+    beat.ctx             = grant ? ctx_index[CTX_W-1:0] : head_ctx_r;
     beat.pair            = beat_index;
     beat.first           = beat_index == '0;
-    beat.last            = beat_index == c_prep_r.beats_m1;
-    beat.hdr.clip_metric = c_rec_r.vrec.clip_metric;
-    beat.hdr.nt          = c_rec_r.vrec.vp.nt;
-    beat.hdr.out_hard    = c_rec_r.vrec.vp.out_hard;
-    beat.hdr.unbounded   = c_rec_r.vrec.vp.unbounded;
-    beat.hdr.budget      = c_rec_r.vrec.vp.budget;
-    beat.hdr.perm        = c_r_r.perm;
-    beat.hdr.tag         = c_tag_r;
-    beat.hdr.job         = c_rec_r.vrec.job;
+    beat.last            = beat_index == head_prep_r.beats_m1;
+    beat.hdr.clip_metric = head_vrec_r.clip_metric;
+    beat.hdr.nt          = head_vrec_r.vp.nt;
+    beat.hdr.out_hard    = head_vrec_r.vp.out_hard;
+    beat.hdr.unbounded   = head_vrec_r.vp.unbounded;
+    beat.hdr.budget      = head_vrec_r.vp.budget;
+    beat.hdr.perm        = head_r_r.perm;
+    beat.hdr.tag         = head_tag_r;
+    beat.hdr.job         = head_vrec_r.job;
     for (int half = 0; half < 2; half++) begin
       row = 2 * int'(beat_index) + half;
-      if (row < int'(c_rec_r.vrec.vp.nt)) begin
-        beat.level[half].r     = c_r_full[row];
-        beat.level[half].recip = c_r_r.recip[row];
-        beat.level[half].ybar  = c_rec_r.vrec.ybar[row];
-        beat.level[half].qam   = c_prep_r.level_qam[row];
+      if (row < int'(head_vrec_r.vp.nt)) begin
+        beat.level[half].r     = head_r_full[row];
+        beat.level[half].recip = head_r_r.recip[row];
+        beat.level[half].ybar  = head_vrec_r.ybar[row];
+        beat.level[half].qam   = head_prep_r.level_qam[row];
       end
     end
   end
@@ -645,7 +515,7 @@ module jsd_disp
   logic [NSC_W-1:0] trc_sc_r;
   logic             killed_alloc;
 
-  assign killed_alloc = alloc_fire && b_rec.killed && !b_rec.vrec.eoj;
+  assign killed_alloc = alloc_fire && wait_killed && !wait_vrec.eoj;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -655,11 +525,11 @@ module jsd_disp
     end else begin
       trc_valid_r <= grant || killed_alloc;
       if (grant) begin
-        trc_job_r <= c_rec_r.vrec.job;
-        trc_sc_r  <= c_rec_r.vrec.sc;
+        trc_job_r <= head_vrec_r.job;
+        trc_sc_r  <= head_vrec_r.sc;
       end else if (killed_alloc) begin
-        trc_job_r <= b_rec.vrec.job;
-        trc_sc_r  <= b_rec.vrec.sc;
+        trc_job_r <= wait_vrec.job;
+        trc_sc_r  <= wait_vrec.sc;
       end
     end
   end
@@ -670,14 +540,13 @@ module jsd_disp
 
   // UNUSED
   // The lower triangle of R, the exponent and the singular flags of the R
-  // response are not needed for the search. The head is never killed, its
-  // release time is kept with its other prepared values, and the end markers
-  // ahead of it were counted at its allocation.
+  // response are not needed for the search. The head is always a live vector,
+  // and its slot, scale and exponent went out with its R request and entry.
   logic unused;
 
   always_comb begin
-    unused = ^{in_count, wait_count, i_rrsp.exponent, i_rrsp.singular, c_rec_r.killed,
-               c_rec_r.cost3, c_rec_r.ends};
+    unused = ^{i_rrsp.exponent, i_rrsp.singular, head_vrec_r.slot, head_vrec_r.eoj, head_vrec_r.bad,
+               head_vrec_r.sigma2inv, head_vrec_r.exponent};
     for (int i = 1; i < NT_MAX; i++) begin
       for (int j = 0; j < i; j++) begin
         unused = unused ^ (^i_rrsp.r[i][j]);
@@ -700,28 +569,11 @@ module jsd_disp
       }
   ));
 
-  a_rreq_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_rreq_valid && !i_rreq_ready |=> o_rreq_valid && $stable(
-      o_rreq
-  ));
-
-  a_jobend_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_jobend_valid && !i_jobend_ready |=> o_jobend_valid && $stable(
-      o_jobend_job
-  ));
-
   a_alloc_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_alloc_valid && !i_alloc_ready |=> o_alloc_valid && $stable(
       o_alloc
   ));
-
-  a_jobend_done_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_jobend_done_valid |-> a_valid && a_vrec.eoj && jobend_sent_r && !jobend_done_r
-      && i_jobend_done_job == a_vrec.job);
 
   a_grant_to_requester :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) grant |-> $onehot(
@@ -738,11 +590,11 @@ module jsd_disp
 
   a_alloc_kept_matches_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      alloc_valid_r || b_alloc_done_r |-> b_valid && alloc_out3_r == b_rec.cost3
-      && alloc_cost3_r == b_rec.cost3 + ends_cost3 && alloc_live_r == b_live);
+      alloc_valid_r || wait_alloc_done_r |-> wait_valid && alloc_out3_r == wait_cost3
+      && alloc_cost3_r == wait_backlog3 && alloc_live_r == wait_live);
 
   a_move_has_r :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) b_move |-> r_head_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wait_move |-> r_head_valid);
 
   a_one_trace_source :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(grant && killed_alloc));
@@ -828,7 +680,7 @@ module jsd_disp
 
   a_grant_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      grant |-> wait_count_r != '0 && c_tag_r == wait_tag_r[0]);
+      grant |-> wait_count_r != '0 && head_tag_r == wait_tag_r[0]);
 
   // Only the head and one entry behind it can wait for a grant.
   a_grant_waiting_two :
