@@ -146,6 +146,7 @@ module jsd_disp
   logic      [COST_W-1:0] wait_cost3;
   logic      [COST_W-1:0] wait_backlog3;
   logic                   wait_live;
+  logic                   wait_move;
 
   jsd_disp_intake #(
       .COST_W     (COST_W),
@@ -177,8 +178,6 @@ module jsd_disp
       .o_wait_backlog3    (wait_backlog3)
   );
 
-  // The head of the waiting queue is the next record to get a reorder-buffer
-  // entry.
   assign wait_live = !wait_vrec.eoj && !wait_killed;
 
   // R RESPONSE HOLD
@@ -189,7 +188,6 @@ module jsd_disp
   logic   rrsp_fire;
   rhold_t r_head;
   logic   r_head_valid;
-  logic   wait_move;
   rhold_t rrsp_packed;
 
   // Only the upper triangle, the reciprocals and the permutation are kept.
@@ -362,15 +360,15 @@ module jsd_disp
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ctx_req_r    <= '0;
-      ctx_mask_r   <= '0;
+      ctx_req_r      <= '0;
+      ctx_mask_r     <= '0;
       ctx_eligible_r <= '0;
-      ctx_any_r    <= 1'b0;
+      ctx_any_r      <= 1'b0;
     end else begin
-      ctx_req_r    <= i_ctx_req;
-      ctx_mask_r   <= ctx_mask_nxt;
+      ctx_req_r      <= i_ctx_req;
+      ctx_mask_r     <= ctx_mask_nxt;
       ctx_eligible_r <= ctx_eligible_nxt;
-      ctx_any_r    <= ctx_eligible_nxt != '0;
+      ctx_any_r      <= ctx_eligible_nxt != '0;
     end
   end
 

@@ -659,7 +659,7 @@ module jsd_disp_tb
               if (c < CONTEXTS_USED && (SCENARIO != 0 || chance(50))) ctx_req[c] <= 1'b1;
             end
           end
-          if (dut.c_waiting && dut.ctx_eligible_r != '0 && !dut.admit) stall_cycles++;
+          if (dut.head_waiting && dut.ctx_eligible_r != '0 && !dut.admit) stall_cycles++;
         end
       end
 
