@@ -888,11 +888,11 @@ Q^H y and dispatch
      - guarded
    * - ``jsd_disp``
      - ``alloc_r``, ``alloc_cost3_r``, ``alloc_live_r``
-     - ``alloc_valid_r``, ``b_alloc_done_r``
+     - ``alloc_valid_r``, ``wait_alloc_done_r``
      - guarded
    * - ``jsd_disp``
-     - ``c_rec_r``, ``c_r_r``, ``c_prep_r``, ``c_tag_r``
-     - ``c_valid_r``
+     - ``head_vrec_r``, ``head_r_r``, ``head_prep_r``, ``head_tag_r``
+     - ``head_valid_r``
      - guarded
    * - ``jsd_disp``
      - ``load_r``

@@ -58,7 +58,10 @@ Job flow
   reference without a read. The slot is freed when its count reaches 0 and
   its matrix has left the QR. The killed status of a vector is fixed when
   its R request is made. A vector whose job is killed later is still
-  granted, and its engine ends it at the next turn.
+  granted, and its engine ends it at the next turn. The R requests, the
+  job end below and the queue of records waiting for their entries are
+  placed in ``jsd_disp_intake``, which also works out each record's release
+  time before the queue.
   ``jsd_disp`` allocates a reorder-buffer entry for every vector and eoj
   marker in order. A live vector is then granted to a requesting context
   and loaded over the load bus. A killed vector gets an entry marked
