@@ -574,7 +574,7 @@ was written in RTL.
        M35 holds the S3 copy of the diagonal, ``unit_eng`` kills it
        (``make mutants``), and
        ``a_up_rank_late`` fires on it in both simulators (probe P6 of
-       ``dv/mutants/probe.py``).
+       ``dv/mutants/run.py --probes``).
    * - E9. Soft output, Nt = 2, C = MAX: a leaf with T = 40 replaces x_ML
        of T = 100. If S5 took x_ML and λ_ML as S4 leaves them, the bits that
        differ would keep λ̄ = MAX or get 40, where the specification gives

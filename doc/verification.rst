@@ -1140,12 +1140,8 @@ mutants`` applies each to a copy of the tree and runs its test there (see
 the notes of the table). A survivor is proved equivalent by ``make
 mutants_equiv`` (see "Mutant equivalence"), or waived with its reason.
 
-On the final tree, with the split and retimed engine, ``make mutants
-JOBS=3`` ran all 31 rows in 3 minutes and passed: 24 were killed, and the 7
-that survived are the recorded ones (M07, M08, M12, M18 and M29 proved
-equivalent, M10 and M21 waived). ``make mutants_equiv JOBS=2`` passed all
-12 of its rows in 13 minutes, M12 and M29 again after the last engine
-change.
+``make mutants_equiv`` proves the survivors of the table. Its figures are
+in "Mutant equivalence".
 
 M35 was added for the copy of the diagonal in ``jsd_pen`` that forms the
 quadrature rank of the pair above in S3, which no drawn row covered. No
@@ -1154,14 +1150,15 @@ ninth operator, a register that keeps its old value, and a way to pick
 a line (``draw.py --pick``), with the reason kept in the table's notes.
 ``unit_eng`` kills M35, and ``a_up_rank_late`` fires on it (P6).
 
-M10 stays waived. It writes an index into the slot at ``nt`` of a stored
-hard row, which ``jsd_rob_out`` never sends, provided that a result comes
-after the parameters of its entry are written, as the unit testbench and
-the formal environment of ``jsd_rob`` assume. A miter at the ports of
-``jsd_rob``, whose inputs are free, stayed undecided at its 300 s limit
-(no bmc trace, no pdr proof), and a proof under the environment's rules
-needs an invariant that ties each stored row to its entry, which has not
-been written.
+M10 writes an index into the slot at ``nt`` of a stored hard row, which
+``jsd_rob_out`` never sends, provided that a result comes after the
+parameters of its entry are written. A miter at the ports of ``jsd_rob``
+with free inputs stayed undecided, so M10 is proved equivalent in the
+environment of the row proof instead, under the row invariant that ``make
+formal_rob_rows_induction`` proves (see "Mutant equivalence"). The
+release tree's run of ``run.py --ci`` killed 24 rows, and the 7 survivors
+are the recorded ones (M07, M08, M10, M12, M18 and M29 proved equivalent,
+M21 waived).
 
 Status
 ------
