@@ -641,12 +641,15 @@ in ``jsd_hbuf``, gave -244.6 ps, with the context of S4 into the registers
 of ``jsd_llr`` worst in one engine (780 endpoints) and the child u down to
 -104.6 ps in nine (Jungfrau-SD implementation, section Results). The
 final engine, laid out alone, meets setup and hold at WC and BC
-(Jungfrau-SD implementation, section Layout results). Two changes are left
-open. The R RAM has one macro row, so its wrapper's read row register
-selects nothing, and leaving it out for one row takes that buffer off the
-child u. The child u could also stop at carry-save form in S2 and be added
-in S3 beside the estimate product, which moves work between stages and
-must be written here and reviewed before its RTL changes.
+(Jungfrau-SD implementation, section Layout results).
+
+The R RAM has one macro row, so its wrapper's read row register selected
+nothing but still drove every bit of the read word through one buffer.
+The RAM wrappers now leave that register out when they have one row, which
+takes it off the child u with no change of latency. One change is left
+open. The child u could stop at carry-save form in S2 and be added in S3
+beside the estimate product, which moves work between stages and must be
+written here and reviewed before its RTL changes.
 
 Known weaknesses
 ----------------
