@@ -122,11 +122,13 @@ def sources(mutant):
 
 
 def fresh(identity):
-    dest = WORK / identity
-    if dest.exists():
-        shutil.rmtree(dest)
-    dest.mkdir(parents=True)
-    return dest
+    shutil.rmtree(WORK / identity, ignore_errors=True)
+    (WORK / identity).mkdir(parents=True)
+    return WORK / identity
+
+
+def undecided(verdict, otherwise):
+    return "undecided" if verdict in ("UNKNOWN", "TIMEOUT", "ERROR") else otherwise
 
 
 def make_mutant(row, module, dest, mutated=True):
@@ -181,9 +183,13 @@ def sby(dest, name, text=None, task=None):
     return status.read_text().split()[0] if status.exists() else "ERROR"
 
 
+def sby_text(**sections):
+    return "\n".join(f"[{name}]\n" + "\n".join(lines) + "\n" for name, lines in sections.items())
+
+
 def prove_sby(il, depth, script):
-    return (f"[options]\nmode prove\ndepth {depth}\ntimeout {LONG_LIMIT}\n\n[engines]\n"
-            f"smtbmc bitwuzla\n\n[script]\nread_rtlil {il}\n{script}\n\n[files]\n{il}\n")
+    return sby_text(options=["mode prove", f"depth {depth}", f"timeout {LONG_LIMIT}"],
+                    engines=["smtbmc bitwuzla"], script=[f"read_rtlil {il}", script], files=[il])
 
 
 def cell(kind, name, ports, params=()):
@@ -291,32 +297,27 @@ def build_miter(identity, module, params, row, dest):
         connections="".join(f"\n      .{name}({name})," for name in free)))
 
 
-def check_miter(identity, rows):
-    module, params, expect, row_id = CASES[identity]
-    dest = fresh(identity)
-    try:
-        build_miter(identity, module, params, rows[row_id], dest)
-    except RuntimeError as error:
-        return "error", str(error), expect
+def check_miter(identity, rows, dest):
+    module, params, _, row_id = CASES[identity]
+    build_miter(identity, module, params, rows[row_id], dest)
     pairs = identity in PAIRED
     prove_il = "miter_pairs.il" if pairs else "miter.il"
-    text = (f"[tasks]\nbmc\nprove\n\n[options]\nbmc: mode bmc\nbmc: depth {BMC_DEPTH}\n"
-            f"prove: mode prove\n{'prove: depth 4' if pairs else ''}\ntimeout {TIME_LIMIT}\n\n"
-            f"[engines]\nbmc: abc bmc3\nprove: {'smtbmc yices' if pairs else 'abc pdr'}\n\n"
-            f"[script]\nbmc: read_rtlil miter.il\nprove: read_rtlil {prove_il}\n"
-            "read -formal jsd_miter_top.sv\nprep -top jsd_miter_top\n\n"
-            f"[files]\nmiter.il\njsd_miter_top.sv\n{prove_il if pairs else ''}\n")
-    (dest / "miter.sby").write_text(text)
+    (dest / "miter.sby").write_text(sby_text(
+        tasks=["bmc", "prove"],
+        options=["bmc: mode bmc", f"bmc: depth {BMC_DEPTH}", "prove: mode prove",
+                 "prove: depth 4" if pairs else "", f"timeout {TIME_LIMIT}"],
+        engines=["bmc: abc bmc3", f"prove: {'smtbmc yices' if pairs else 'abc pdr'}"],
+        script=["bmc: read_rtlil miter.il", f"prove: read_rtlil {prove_il}",
+                "read -formal jsd_miter_top.sv", "prep -top jsd_miter_top"],
+        files=["miter.il", "jsd_miter_top.sv", prove_il if pairs else ""]))
     with concurrent.futures.ThreadPoolExecutor(max_workers=2) as pool:
         bmc, prove = pool.map(lambda task: sby(dest, "miter", task=task), ("bmc", "prove"))
     if prove == "PASS":
-        method = "k-induction on the pairing" if pairs else "abc pdr"
-        return "equivalent", f"{method}, full proof (bmc {bmc})", expect
+        return "equivalent", f"{'k-induction on the pairing' if pairs else 'abc pdr'}, full proof (bmc {bmc})"
     if bmc == "FAIL" or (prove == "FAIL" and not pairs):
         task = "bmc" if bmc == "FAIL" else "prove"
-        trace = dest / f"miter_{task}" / "engine_0" / "trace.vcd"
-        return "different", f"trace {trace.relative_to(ROOT)}", expect
-    return "undecided", f"bmc {bmc} at depth {BMC_DEPTH}, proof {prove}", expect
+        return "different", f"trace {(dest / f'miter_{task}' / 'engine_0' / 'trace.vcd').relative_to(ROOT)}"
+    return "undecided", f"bmc {bmc} at depth {BMC_DEPTH}, proof {prove}"
 
 
 # STRUCTURAL PROOFS
@@ -382,67 +383,54 @@ def guard_proof(identity, dest, guards):
     return sby(dest, "guard", prove_sby("guard.il", GUARD_DEPTH, script)), len(pairs)
 
 
-def check_structural(identity, rows):
-    row_id, module, unpaired, stay = STRUCTURAL[identity]
-    expect = "unproved " + ",".join(stay) if stay else "equivalent"
-    dest = fresh(identity)
+def check_structural(identity, rows, dest):
+    row_id, module, unpaired, _ = STRUCTURAL[identity]
     start = time.monotonic()
+    mutant = make_mutant(rows[row_id], module, dest)
     try:
-        mutant = make_mutant(rows[row_id], module, dest)
         result = yosys(dest, "equiv", structural_script(identity, module, unpaired, mutant, dest),
                        LONG_LIMIT)
-    except RuntimeError as error:
-        return "error", str(error), expect
     except subprocess.TimeoutExpired:
-        return "undecided", f"stopped at the {LONG_LIMIT} s limit", expect
+        return "undecided", f"stopped at the {LONG_LIMIT} s limit"
     log = dest / "equiv.log"
     text = log.read_text() if log.exists() else ""
     status = re.findall(r"Of those cells (\d+) are proven and (\d+) are unproven", text)
     where = log.relative_to(ROOT)
     if not status:
-        return "error", f"no equiv_status result, see {where}", expect
+        return "error", f"no equiv_status result, see {where}"
     proved, left = (int(n) for n in status[-1])
     final = text[text.rfind("Executing EQUIV_STATUS"):]
     if identity in GUARDS:
         if result.returncode != 0 or not (dest / "left.il").exists():
-            return "error", f"the pairing stopped, see {where}", expect
-        try:
-            verdict, asserted = guard_proof(identity, dest, GUARDS[identity])
-        except RuntimeError as error:
-            return "error", str(error), expect
+            return "error", f"the pairing stopped, see {where}"
+        verdict, asserted = guard_proof(identity, dest, GUARDS[identity])
         seconds = round(time.monotonic() - start)
         guarded = ", ".join(r + (f" while {g}" if g else "") for r, g in GUARDS[identity].items())
         if verdict == "PASS":
             return ("equivalent", f"{proved} pairs proved by equiv_simple, {asserted} pairs and "
-                    f"{guarded} by k-induction to depth {GUARD_DEPTH}, {seconds} s", expect)
-        return ("undecided" if verdict in ("UNKNOWN", "TIMEOUT", "ERROR") else "unproved guard",
-                f"k-induction {verdict} on {asserted} pairs and {guarded}, {seconds} s, "
-                f"see {(dest / 'guard').relative_to(ROOT)}", expect)
+                    f"{guarded} by k-induction to depth {GUARD_DEPTH}, {seconds} s")
+        return (undecided(verdict, "unproved guard"), f"k-induction {verdict} on {asserted} pairs and "
+                f"{guarded}, {seconds} s, see {(dest / 'guard').relative_to(ROOT)}")
     seconds = round(time.monotonic() - start)
     if result.returncode == 0 and left == 0 and "Equivalence successfully proven!" in final:
         merged = int(status[0][0])
         one_cycle = int(status[1][0]) - merged
         return ("equivalent", f"{proved} pairs: {merged} merged, {one_cycle} proved within one "
-                f"cycle, {proved - merged - one_cycle} with the cycle before, {seconds} s", expect)
+                f"cycle, {proved - merged - one_cycle} with the cycle before, {seconds} s")
     names = sorted(set(re.findall(r"Unproven \$equiv \S+ \\(\S+)_gold", final)))
-    return ("unproved " + ",".join(names),
-            f"{left} of {proved + left} pairs unproved, {seconds} s, see {where}", expect)
+    return "unproved " + ",".join(names), f"{left} of {proved + left} pairs unproved, {seconds} s, see {where}"
 
 
 # PROOFS UNDER AN INVARIANT
 
-def check_invariant(identity, rows):
+def check_invariant(identity, rows, dest):
     """Both units in the harness of a formal job, whose proved assertions become assumptions.
 
     Every register of the mutant is asserted equal to its namesake and tied
     at the start, except the masked ones, which the miter module compares.
     """
-    row_id, module, miter, job, params, expect = INVARIANT[identity]
-    dest = fresh(identity)
-    try:
-        mutant = make_mutant(rows[row_id], module, dest)
-    except RuntimeError as error:
-        return "error", str(error), expect
+    row_id, module, miter, job, params, _ = INVARIANT[identity]
+    mutant = make_mutant(rows[row_id], module, dest)
 
     # harness of the job
     name, task = job.split(":")
@@ -458,7 +446,7 @@ def check_invariant(identity, rows):
     reads = [line.split() for line in script if line.startswith("read_slang")]
     connects = [line.split() for line in script if line.startswith("connect -set")]
     if len(reads) != 2 or not connects:
-        return "error", f"no harness found in the job {job}", expect
+        return "error", f"no harness found in the job {job}"
     defines = [word for index, word in enumerate(reads[1])
                if word == "-D" or (index > 0 and reads[1][index - 1] == "-D")]
 
@@ -483,22 +471,19 @@ def check_invariant(identity, rows):
               "opt -fast", "setundef -anyseq", f"write_rtlil {dest / 'model.il'}",
               f"write_json {dest / 'model.json'}", ""]
     if yosys(dest, "model", "\n".join(lines)).returncode != 0:
-        return "error", f"the miter did not build, see {(dest / 'model.log').relative_to(ROOT)}", expect
+        return "error", f"the miter did not build, see {(dest / 'model.log').relative_to(ROOT)}"
     design = json.loads((dest / "model.json").read_text())["modules"][miter]
-    try:
-        asserted = pair_registers(dest, design, miter)
-    except RuntimeError as error:
-        return "error", f"{identity}: {error}", expect
+    asserted = pair_registers(identity, dest, design, miter)
     verdict = sby(dest, "miter", prove_sby("pairs.il", INVARIANT_DEPTH, f"prep -top {miter}"))
     seconds = round(time.monotonic() - start)
     if verdict == "PASS":
         return ("equivalent", f"{asserted} registers paired and the masked rows, by k-induction "
-                f"to depth {INVARIANT_DEPTH} under {job}, {seconds} s", expect)
-    return ("undecided" if verdict in ("UNKNOWN", "TIMEOUT", "ERROR") else "different",
-            f"k-induction {verdict}, {seconds} s, see {(dest / 'miter').relative_to(ROOT)}", expect)
+                f"to depth {INVARIANT_DEPTH} under {job}, {seconds} s")
+    return (undecided(verdict, "different"),
+            f"k-induction {verdict}, {seconds} s, see {(dest / 'miter').relative_to(ROOT)}")
 
 
-def pair_registers(dest, design, top):
+def pair_registers(identity, dest, design, top):
     """Assert each register of the mutant equal to the design's and tie their start.
 
     A masked register, and any other name of its bits, is only tied.
@@ -539,7 +524,7 @@ def pair_registers(dest, design, top):
     text = (dest / "model.il").read_text()
     (dest / "pairs.il").write_text(insert_cells(text, top, cells))
     if missing:
-        raise RuntimeError(f"masked registers not found: {', '.join(missing)}")
+        raise RuntimeError(f"{identity}: masked registers not found: {', '.join(missing)}")
     return asserted
 
 
@@ -556,9 +541,11 @@ def main():
         if shutil.which(tool) is None:
             print(f"{tool} is not installed, so no mutant can be checked")
             return 1
-    checks = {**{i: (check_miter, CASES[i][0]) for i in CASES},
-              **{i: (check_structural, STRUCTURAL[i][1]) for i in STRUCTURAL},
-              **{i: (check_invariant, INVARIANT[i][1]) for i in INVARIANT}}
+    # id: (check, unit, expected verdict)
+    checks = {**{i: (check_miter, c[0], c[2]) for i, c in CASES.items()},
+              **{i: (check_structural, c[1], "unproved " + ",".join(c[3]) if c[3] else "equivalent")
+                 for i, c in STRUCTURAL.items()},
+              **{i: (check_invariant, c[1], c[5]) for i, c in INVARIANT.items()}}
     chosen = args.ids.split(",") if args.ids else list(checks)
     unknown = [i for i in chosen if i not in checks]
     if unknown:
@@ -566,10 +553,18 @@ def main():
         return 1
 
     rows = {row["id"]: row for row in read_tsv(TABLE)}
+
+    def check(identity):
+        try:
+            return checks[identity][0](identity, rows, fresh(identity))
+        except RuntimeError as error:
+            return "error", str(error)
+
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs or len(chosen)) as pool:
-        outcomes = list(pool.map(lambda identity: checks[identity][0](identity, rows), chosen))
+        outcomes = list(pool.map(check, chosen))
     failed = 0
-    for identity, (verdict, detail, expect) in zip(chosen, outcomes):
+    for identity, (verdict, detail) in zip(chosen, outcomes):
+        expect = checks[identity][2]
         failed += verdict != expect
         print(f"{identity} {checks[identity][1]:14} {verdict:11} expected {expect:11} ({detail})",
               flush=True)
