@@ -171,11 +171,8 @@ eng_bringup_test = $(call sim_test_rule,$(1),jsd_eng_bringup_tb,, \
 	$$(call dv_unit_sources,pen|llr|eng) dv/unit/eng_bringup/jsd_eng_bringup_tb.sv,+VECTORS=$$(TEST_DIR)/vectors.txt $(3), \
 	$$(PYTHON) -B dv/unit/eng_bringup/eng_cases.py $$(TEST_DIR)/vectors.txt --seed $$(SEED) $(2))
 
-$(call eng_bringup_test,eng_bringup_small,--mode small --count 300,)
-$(call eng_bringup_test,eng_bringup_mid,--mode mid --count 300,)
+$(foreach m,small mid edge model,$(call eng_bringup_test,eng_bringup_$(m),--mode $(m) --count 300,))
 $(call eng_bringup_test,eng_bringup_full,--mode full --count 300,+READY=50 +GAP=40)
-$(call eng_bringup_test,eng_bringup_edge,--mode edge --count 300,)
-$(call eng_bringup_test,eng_bringup_model,--mode model --count 300,)
 $(call eng_bringup_test,eng_bringup_kill,--mode full --count 300,+KILL=15)
 $(call eng_bringup_test,eng_bringup_reset,--mode full --count 200,+RESET_AT=3000 +KILL=5)
 $(call eng_bringup_test,eng_bringup_rate,--mode full --count 200,+READY=100 +GAP=0)
@@ -204,14 +201,9 @@ $(call eng_unit_test,unit_eng_reset_idle,--set edge,+reset_idle=1)
 
 # Hazards of the engine's stage split, each on vectors whose model trace
 # shows the event
-$(call eng_unit_test,unit_eng_radius,--set radius --jitter,)
-$(call eng_unit_test,unit_eng_backtrack,--set backtrack --jitter,)
-$(call eng_unit_test,unit_eng_single,--set single --jitter,)
+$(foreach s,radius backtrack single ties review limit,$(call eng_unit_test,unit_eng_$(s),--set $(s) --jitter,))
 $(call eng_unit_test,unit_eng_kill_mid,--set backtrack,+kill_mid=70)
-$(call eng_unit_test,unit_eng_ties,--set ties --jitter,)
-$(call eng_unit_test,unit_eng_review,--set review --jitter,)
 $(call eng_unit_test,unit_eng_masks,--set masks,+serial=1)
-$(call eng_unit_test,unit_eng_limit,--set limit --jitter,)
 
 # Four results queued at the result buffer: from the first load beat to the
 # first result beat, 8 cycles to the root turn, 4 for the end turn, 3 to the
@@ -346,10 +338,8 @@ DV_START_RULES := top_smoke_2x2_hard top_smoke_2x2_llr top_nt2_qam16_b32_r4 top_
 	top_first_reset_short stream_first_reset_short
 
 .PHONY: test-random-start $(addprefix random_,$(DV_START_RULES)) $(addprefix ones_,$(DV_START_RULES))
-$(foreach r,$(DV_START_RULES),$(eval random_$(r) ones_$(r): START_MODULE := jsd_top))
-$(foreach r,$(DV_START_RULES),$(eval random_$(r): START_VALUE := random))
-$(foreach r,$(DV_START_RULES),$(eval ones_$(r): START_VALUE := 1))
-$(foreach r,$(DV_START_RULES),$(eval random_$(r) ones_$(r): $(r)))
+$(foreach r,$(DV_START_RULES),$(eval random_$(r) ones_$(r): START_MODULE := jsd_top) \
+	$(eval random_$(r): START_VALUE := random)$(eval ones_$(r): START_VALUE := 1)$(eval random_$(r) ones_$(r): $(r)))
 
 # Coverage runs start the other tests from zero, since a random start of
 # every test has not had a full run yet.
