@@ -140,22 +140,10 @@ def replace_first(code, span, pattern, replace):
     return None
 
 
-def op_equality(code, span):
-    return replace_first(code, span, r"==|!=", lambda m: "!=" if m.group() == "==" else "==")
-
-
-def op_relational(code, span):
-    swap = {"<": "<=", "<=": "<", ">": ">=", ">=": ">"}
-    return replace_first(code, span, r"(?<![<>=!-])(<=|>=|<|>)(?![<>=])", lambda m: swap[m.group(1)])
-
-
-def op_plus_minus(code, span):
-    return replace_first(code, span, r"(?<![+\-])([+\-])(\s*)((\d+)?'[dDbBhH]0*1\b|\b1\b)(?!')",
-                         lambda m: ("-" if m.group(1) == "+" else "+") + m.group(2) + m.group(3))
-
-
-def op_and_or(code, span):
-    return replace_first(code, span, r"&&|\|\|", lambda m: "||" if m.group() == "&&" else "&&")
+def swap(pattern, table):
+    """Operator that swaps the first match's group 1 by table and keeps the rest of the match."""
+    return lambda code, span: replace_first(
+        code, span, pattern, lambda m: table[m.group(1)] + m.group()[m.end(1) - m.start():])
 
 
 def constant_swap(match):
@@ -169,9 +157,6 @@ def constant_swap(match):
     return f"{size}'{value[0]}{'1' if zero else '0'}"
 
 
-def op_constant(code, span):
-    return replace_first(code, span, r"(?<![\w'$])(\d+'[dDbBhH][0-9a-fA-F_]+|'[01]\b|\b\d[\d_]*\b)(?!')",
-                         constant_swap)
 
 
 def operand_end(code, start):
@@ -206,10 +191,6 @@ def op_drop_term(code, span):
     return None
 
 
-def op_drop_negation(code, span):
-    return replace_first(code, span, r"(?<![!~=])[!~](?![=^&|])", lambda m: "")
-
-
 def op_hold_register(code, span):
     """A register keeps its old value in place of the one it loads."""
     if code[span[0] - 2:span[0]] != "<=" or not code.rstrip().endswith(";"):
@@ -222,13 +203,15 @@ def op_hold_register(code, span):
 
 OPERATORS = [
     ("invert condition", op_invert_condition),
-    ("swap == and !=", op_equality),
-    ("swap < and <=", op_relational),
-    ("swap +1 and -1", op_plus_minus),
-    ("swap && and ||", op_and_or),
-    ("constant to 0 or 1", op_constant),
+    ("swap == and !=", swap(r"(==|!=)", {"==": "!=", "!=": "=="})),
+    ("swap < and <=", swap(r"(?<![<>=!-])(<=|>=|<|>)(?![<>=])", {"<": "<=", "<=": "<", ">": ">=", ">=": ">"})),
+    ("swap +1 and -1", swap(r"(?<![+\-])([+\-])(\s*)((\d+)?'[dDbBhH]0*1\b|\b1\b)(?!')", {"+": "-", "-": "+"})),
+    ("swap && and ||", swap(r"(&&|\|\|)", {"&&": "||", "||": "&&"})),
+    ("constant to 0 or 1", lambda code, span: replace_first(
+        code, span, r"(?<![\w'$])(\d+'[dDbBhH][0-9a-fA-F_]+|'[01]\b|\b\d[\d_]*\b)(?!')", constant_swap)),
     ("drop a term", op_drop_term),
-    ("drop a negation", op_drop_negation),
+    ("drop a negation", lambda code, span: replace_first(code, span, r"(?<![!~=])[!~](?![=^&|])",
+                                                         lambda m: "")),
     ("hold a register", op_hold_register),
 ]
 
