@@ -57,10 +57,10 @@ def failure(text):
     return None if re.search(r"^TEST PASSED\s*$", text, re.MULTILINE) else "no TEST PASSED line"
 
 
-def run_one(test, build_dir, sim):
+def run_one(test, build_dir, sim, cwd="."):
     test_dir = Path(build_dir) / test["variant"] / "tests" / test["name"]
-    test_dir.mkdir(parents=True, exist_ok=True)
-    log_path = test_dir / "run.log"
+    log_path = Path(cwd) / test_dir / "run.log"
+    log_path.parent.mkdir(parents=True, exist_ok=True)
 
     # The child make gets no jobserver of ours.
     env = {k: v for k, v in os.environ.items() if k not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
@@ -72,7 +72,7 @@ def run_one(test, build_dir, sim):
         log.write(" ".join(command) + "\n")
         log.flush()
         process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT,
-                                   stdin=subprocess.DEVNULL, env=env, start_new_session=True)
+                                   stdin=subprocess.DEVNULL, env=env, start_new_session=True, cwd=cwd)
         try:
             code = process.wait(timeout=test["timeout"])
             reason = f"exit code {code}" if code else failure(log_path.read_text(errors="replace"))
@@ -81,7 +81,13 @@ def run_one(test, build_dir, sim):
             process.wait()
             reason = f"timed out after {test['timeout']} s"
     return dict(test, passed=reason is None, reason=reason, seconds=time.monotonic() - start,
-                log=str(log_path))
+                log=str(test_dir / "run.log"))
+
+
+def note(result):
+    if result["passed"]:
+        return f"{result['seconds']:.1f} s" + (", passes but is listed as a known issue" if result["known"] else "")
+    return f"{result['seconds']:.1f} s, {result.get('why') or result['reason']}, log {result['log']}"
 
 
 def run_all(tests, jobs, build_dir, sim):
@@ -91,11 +97,7 @@ def run_all(tests, jobs, build_dir, sim):
         for r in (future.result() for future in concurrent.futures.as_completed(futures)):
             results.append(r)
             word = ("KNOWN-" if r["known"] else "") + ("PASS" if r["passed"] else "FAIL")
-            if r["passed"]:
-                note = ", passes but is listed as a known issue" if r["known"] else ""
-            else:
-                note = f", {r.get('why') or r['reason']}, log {r['log']}"
-            print(f"{word:10} {r.get('label', r['name'])} ({r['seconds']:.1f} s{note})", flush=True)
+            print(f"{word:10} {r.get('label', r['name'])} ({note(r)})", flush=True)
     return results
 
 

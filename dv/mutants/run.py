@@ -11,7 +11,6 @@ import argparse
 import concurrent.futures
 import csv
 import os
-import re
 import shutil
 import subprocess
 import sys
@@ -19,6 +18,10 @@ from pathlib import Path
 
 HERE = Path(__file__).resolve().parent
 ROOT = HERE.parents[1]
+sys.path.insert(0, str(ROOT / "dv"))
+
+from run_tests import ListError, note, read_list, run_one  # noqa: E402
+
 TABLE = HERE / "mutants.tsv"
 PROBES = HERE / "probes.tsv"
 FIELDS = ["id", "file", "line", "class", "operator", "old", "new", "test", "result"]
@@ -26,7 +29,6 @@ WORK = ROOT / "build" / "mutants"
 SNAPSHOT = WORK / "snapshot"  # every copy is taken from this one, so all see the same tree
 SLANG = os.environ.get("SLANG", "slang")
 SETTLED = ("waived", "equivalent")  # survivors closed without a kill
-RESULT_LINE = re.compile(r"^(PASS|FAIL|KNOWN-PASS|KNOWN-FAIL)\s+(\S+)\s+\((.*)\)\s*$")
 
 
 # TABLES
@@ -80,28 +82,16 @@ def builds(dest):
     return result.returncode == 0, (result.stdout + result.stderr).strip()
 
 
-def variant_of(test):
-    for variant in ("mm", "stream"):
-        listed = (ROOT / "dv" / "tests" / f"{variant}.list").read_text().splitlines()
-        if any(line.split()[:1] == [test] for line in listed):
-            return variant
-    return "mm"
-
-
 def run_test(dest, test, sim):
-    """(passed or None, the runner's note, the test's log)."""
-    env = {k: v for k, v in os.environ.items() if k not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
-    variant = variant_of(test)
-    command = ["make", "--no-print-directory", "test", f"TESTS={test}", f"SIM={sim}",
-               f"VARIANT={variant}", "BUILD_DIR=build", "JOBS=1"]
-    result = subprocess.run(command, cwd=dest, capture_output=True, text=True, env=env)
-    for line in result.stdout.splitlines():
-        match = RESULT_LINE.match(line)
-        if match and match.group(2) == test:
-            log = dest / "build" / variant / "tests" / test / "run.log"
-            text = log.read_text(errors="replace") if log.exists() else ""
-            return match.group(1).endswith("PASS"), match.group(3), text
-    return None, "the runner printed no result: " + (result.stdout + result.stderr).strip()[-300:], ""
+    """(passed or None, the runner's note, the test's log), from the first list that holds the test."""
+    for variant in ("mm", "stream"):
+        try:
+            listed = read_list(dest / "dv" / "tests" / f"{variant}.list", test)
+        except ListError:
+            continue
+        result = run_one(dict(listed[0], variant=variant), "build", sim, dest)
+        return result["passed"], note(result), (dest / result["log"]).read_text(errors="replace")
+    return None, f"{test} is in no test list", ""
 
 
 def judge(row, sim, probe):
