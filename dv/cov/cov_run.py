@@ -44,10 +44,9 @@ def source_digest(sources):
 
 def build(command, build_dir, top):
     log_path = build_dir / "build.log"
+    log_path.write_text(shlex.join(command) + "\n")
     start = time.monotonic()
-    with open(log_path, "w") as log:
-        log.write(" ".join(shlex.quote(c) for c in command) + "\n")
-        log.flush()
+    with open(log_path, "a") as log:
         code = subprocess.call(command, stdout=log, stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL)
     seconds = time.monotonic() - start
     if code != 0:
@@ -76,8 +75,7 @@ def main():
 
     # Sources and file lists follow --, and plusargs of the test among them.
     rest = args.rest[1:] if args.rest[:1] == ["--"] else args.rest
-    sources = [a for a in rest if not a.startswith("+")]
-    plusargs = [a for a in rest if a.startswith("+")]
+    sources, plusargs = [a for a in rest if a[:1] != "+"], [a for a in rest if a[:1] == "+"]
 
     # The top-level testbenches take their test file as a plusarg here, so
     # that every test of a build shares one model.
@@ -109,7 +107,7 @@ def main():
     data.unlink(missing_ok=True)
     command = [str(build_dir / "obj" / f"V{args.top}"), f"+verilator+seed+{args.seed}",
                f"+verilator+rand+reset+{args.rand_reset}", f"+verilator+coverage+file+{data}"] + plusargs
-    print(" ".join(shlex.quote(c) for c in command), flush=True)
+    print(shlex.join(command), flush=True)
     os.execv(command[0], command)
 
 

@@ -21,6 +21,7 @@ TARGET = 90.0
 UNITS = ["csr", "dma", "hbuf", "qrd", "qhy", "disp", "pen", "eng", "llr", "rob", "sif", "top"]
 TOPS = ("jsd_tb_top", "jsd_tb_stream_top")
 TOP_RULES = ("top_", "stream_")  # the first test of each starts its build at once
+BUILD_ALLOWANCE = 3600  # seconds added to each test's time-out for a shared build
 
 # Tests that simulate no RTL add nothing to the figures.
 SKIPPED_RULES = {
@@ -67,25 +68,18 @@ def function_lines(path, name):
 def excluded_by(rules, path, module, line, code):
     for rule in rules:
         where, what = rule["where"], rule["code"]
-        if where.startswith("module "):
-            placed = module == where.split()[1]
-        else:
-            placed = fnmatch.fnmatch(path, where)
-        if placed and what.startswith("function "):
-            if line in function_lines(path, what.split()[1]):
-                return rule
-        elif placed and (what == "*" or what in code):
+        placed = module == where.split()[1] if where.startswith("module ") else fnmatch.fnmatch(path, where)
+        if placed and (line in function_lines(path, what.split()[1]) if what.startswith("function ")
+                       else what == "*" or what in code):
             return rule
     return None
 
 
 def unit_of(path):
-    for folder in ("common", "pkg"):
-        if path.startswith(f"rtl/{folder}/"):
-            return folder
+    if path.startswith(("rtl/common/", "rtl/pkg/")):
+        return path.split("/")[1]
     name = Path(path).stem
-    units = [f"jsd_{u}" for u in UNITS if name == f"jsd_{u}" or name.startswith(f"jsd_{u}_")]
-    return units[0] if units else "other"
+    return next((f"jsd_{u}" for u in UNITS if name == f"jsd_{u}" or name.startswith(f"jsd_{u}_")), "other")
 
 
 # COVERAGE DATA
@@ -199,7 +193,7 @@ def choose(args):
             else:
                 runs.add((t["rule"], t["seed"]))
                 chosen.append(dict(t, variant=build, label=f"{build:6} {t['name']}",
-                                   timeout=t["timeout"] + args.build_allowance))
+                                   timeout=t["timeout"] + BUILD_ALLOWANCE))
         if shared:
             print(f"coverage: {shared} tests of {list_path} run once, with the same rule and "
                   f"seed, under an earlier list")
@@ -244,9 +238,9 @@ def run(args, cov_dir):
         print(f"coverage: {path.parent.name} passed but left no coverage data")
         status = 1
     data = [str(path) for path in data if path.exists()]
-    merged = cov_dir / f"{tag}.dat"
     if not data:
         raise CoverageError("no coverage data")
+    merged = cov_dir / f"{tag}.dat"
     if subprocess.call(shlex.split(args.merge) + [str(merged)] + data, stdout=subprocess.DEVNULL) != 0 \
             or not merged.exists():
         raise CoverageError("merging the coverage data failed")
@@ -284,27 +278,21 @@ def run(args, cov_dir):
     return status
 
 
-def parse_build(text):
-    name, sep, path = text.partition("=")
-    if not sep or not name or not path:
-        raise argparse.ArgumentTypeError(f"expected NAME=LIST, not {text!r}")
-    return name, path
-
-
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--build", action="append", type=parse_build, required=True, metavar="NAME=LIST",
+    parser.add_argument("--build", action="append", required=True, metavar="NAME=LIST",
                         help="a build and its test list, in order")
     parser.add_argument("--build-dir", default="build")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--engines", type=int, required=True, help="engines of the mm top-level build")
     parser.add_argument("--stream-engines", type=int, required=True, help="engines of the stream top")
     parser.add_argument("--merge", required=True, help="command that merges coverage files")
-    parser.add_argument("--build-allowance", type=int, default=3600,
-                        help="seconds added to each test's time-out for a shared build")
     parser.add_argument("--only", help="comma-separated test names")
     parser.add_argument("--report-only", action="store_true", help="report the data of an earlier run")
     args = parser.parse_args()
+    args.build = [tuple(text.split("=", 1)) for text in args.build]
+    if not all(len(pair) == 2 and all(pair) for pair in args.build):
+        parser.error("--build takes NAME=LIST")
     cov_dir = Path(args.build_dir) / "coverage"
     cov_dir.mkdir(parents=True, exist_ok=True)
     try:
