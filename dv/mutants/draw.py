@@ -21,7 +21,7 @@ import tempfile
 import textwrap
 from pathlib import Path
 
-from run import FIELDS, HERE, ROOT, TABLE, read_tsv, write_tsv
+from run import FIELDS, HERE, ROOT, TABLE, read_list, read_tsv, write_tsv
 
 RST = HERE / "mutants.rst"
 RETIRED = HERE / "retired.tsv"
@@ -124,11 +124,9 @@ def outside_brackets(code, start, end):
 
 def op_invert_condition(code, span):
     match = CONDITION.match(code)
-    if not match or match.group(4).startswith("case"):
+    if not match or match.group(4).startswith("case") or balanced_end(code, span[0]) is None:
         return None
-    start = code.index("(", match.end() - 1)
-    end = balanced_end(code, start)
-    return None if end is None else code[:start] + "(!" + code[start:end] + ")" + code[end:]
+    return code[:span[0]] + "(!" + code[span[0]:span[1]] + ")" + code[span[1]:]
 
 
 def replace_first(code, span, pattern, replace):
@@ -204,8 +202,10 @@ def op_hold_register(code, span):
 OPERATORS = [
     ("invert condition", op_invert_condition),
     ("swap == and !=", swap(r"(==|!=)", {"==": "!=", "!=": "=="})),
-    ("swap < and <=", swap(r"(?<![<>=!-])(<=|>=|<|>)(?![<>=])", {"<": "<=", "<=": "<", ">": ">=", ">=": ">"})),
-    ("swap +1 and -1", swap(r"(?<![+\-])([+\-])(\s*)((\d+)?'[dDbBhH]0*1\b|\b1\b)(?!')", {"+": "-", "-": "+"})),
+    ("swap < and <=", swap(r"(?<![<>=!-])(<=|>=|<|>)(?![<>=])",
+                           {"<": "<=", "<=": "<", ">": ">=", ">=": ">"})),
+    ("swap +1 and -1", swap(r"(?<![+\-])([+\-])(\s*)((\d+)?'[dDbBhH]0*1\b|\b1\b)(?!')",
+                            {"+": "-", "-": "+"})),
     ("swap && and ||", swap(r"(&&|\|\|)", {"&&": "||", "||": "&&"})),
     ("constant to 0 or 1", lambda code, span: replace_first(
         code, span, r"(?<![\w'$])(\d+'[dDbBhH][0-9a-fA-F_]+|'[01]\b|\b\d[\d_]*\b)(?!')", constant_swap)),
@@ -263,9 +263,8 @@ def candidates(path):
             elif procedural <= 0 and (entered or (not opener and ";" in code)):
                 procedural_open = False
 
-        if in_assertions or not code.strip() or DECLARATION.match(code) or ASSERTION.search(code):
-            continue
-        if RESET.match(code):
+        if in_assertions or not code.strip() or DECLARATION.match(code) or ASSERTION.search(code) \
+                or RESET.match(code):
             continue
         condition = CONDITION.match(code)
         if re.match(r"^\s*\.", code) or re.match(r"^\s*\w+\s*(#\s*\(|\w+\s*\()", code) and \
@@ -290,18 +289,8 @@ def candidates(path):
 
 # ROWS
 
-def listed_tests():
-    """Name of every test of the mm list, and whether it is a known issue."""
-    names = {}
-    for raw in (ROOT / "dv" / "tests" / "mm.list").read_text().splitlines():
-        fields = raw.partition("#")[0].split()
-        if len(fields) >= 4:
-            names[fields[0]] = len(fields) == 5
-    return names
-
-
 def new_row(rows, path, number, raw, kind, applicable):
-    tests = listed_tests()
+    tests = {test["name"]: test["known"] for test in read_list(ROOT / "dv" / "tests" / "mm.list")}
     test = next((name for prefix, names in UNIT_TESTS if path.name.startswith(prefix)
                  for name in names if name in tests and not tests[name]), TOP_TEST)
     operator = applicable[len(rows) % len(applicable)]
