@@ -85,9 +85,11 @@ def run_one(test, build_dir, sim, cwd="."):
 
 
 def note(result):
-    if result["passed"]:
-        return f"{result['seconds']:.1f} s" + (", passes but is listed as a known issue" if result["known"] else "")
-    return f"{result['seconds']:.1f} s, {result.get('why') or result['reason']}, log {result['log']}"
+    """The figures and reason that follow a test's verdict."""
+    if not result["passed"]:
+        return f"{result['seconds']:.1f} s, {result.get('why') or result['reason']}, log {result['log']}"
+    known = ", passes but is listed as a known issue" if result["known"] else ""
+    return f"{result['seconds']:.1f} s{known}"
 
 
 def run_all(tests, jobs, build_dir, sim):
