@@ -21,7 +21,7 @@ import tempfile
 import textwrap
 from pathlib import Path
 
-from run import FIELDS, HERE, ROOT, TABLE, read_tsv, write_tsv
+from run import FIELDS, HERE, ROOT, TABLE, read_list, read_tsv, write_tsv
 
 RST = HERE / "mutants.rst"
 RETIRED = HERE / "retired.tsv"
@@ -124,11 +124,9 @@ def outside_brackets(code, start, end):
 
 def op_invert_condition(code, span):
     match = CONDITION.match(code)
-    if not match or match.group(4).startswith("case"):
+    if not match or match.group(4).startswith("case") or balanced_end(code, span[0]) is None:
         return None
-    start = code.index("(", match.end() - 1)
-    end = balanced_end(code, start)
-    return None if end is None else code[:start] + "(!" + code[start:end] + ")" + code[end:]
+    return code[:span[0]] + "(!" + code[span[0]:span[1]] + ")" + code[span[1]:]
 
 
 def replace_first(code, span, pattern, replace):
@@ -140,22 +138,10 @@ def replace_first(code, span, pattern, replace):
     return None
 
 
-def op_equality(code, span):
-    return replace_first(code, span, r"==|!=", lambda m: "!=" if m.group() == "==" else "==")
-
-
-def op_relational(code, span):
-    swap = {"<": "<=", "<=": "<", ">": ">=", ">=": ">"}
-    return replace_first(code, span, r"(?<![<>=!-])(<=|>=|<|>)(?![<>=])", lambda m: swap[m.group(1)])
-
-
-def op_plus_minus(code, span):
-    return replace_first(code, span, r"(?<![+\-])([+\-])(\s*)((\d+)?'[dDbBhH]0*1\b|\b1\b)(?!')",
-                         lambda m: ("-" if m.group(1) == "+" else "+") + m.group(2) + m.group(3))
-
-
-def op_and_or(code, span):
-    return replace_first(code, span, r"&&|\|\|", lambda m: "||" if m.group() == "&&" else "&&")
+def swap(pattern, table):
+    """Operator that swaps the first match's group 1 by table and keeps the rest of the match."""
+    return lambda code, span: replace_first(
+        code, span, pattern, lambda m: table[m.group(1)] + m.group()[m.end(1) - m.start():])
 
 
 def constant_swap(match):
@@ -169,9 +155,6 @@ def constant_swap(match):
     return f"{size}'{value[0]}{'1' if zero else '0'}"
 
 
-def op_constant(code, span):
-    return replace_first(code, span, r"(?<![\w'$])(\d+'[dDbBhH][0-9a-fA-F_]+|'[01]\b|\b\d[\d_]*\b)(?!')",
-                         constant_swap)
 
 
 def operand_end(code, start):
@@ -206,10 +189,6 @@ def op_drop_term(code, span):
     return None
 
 
-def op_drop_negation(code, span):
-    return replace_first(code, span, r"(?<![!~=])[!~](?![=^&|])", lambda m: "")
-
-
 def op_hold_register(code, span):
     """A register keeps its old value in place of the one it loads."""
     if code[span[0] - 2:span[0]] != "<=" or not code.rstrip().endswith(";"):
@@ -222,13 +201,17 @@ def op_hold_register(code, span):
 
 OPERATORS = [
     ("invert condition", op_invert_condition),
-    ("swap == and !=", op_equality),
-    ("swap < and <=", op_relational),
-    ("swap +1 and -1", op_plus_minus),
-    ("swap && and ||", op_and_or),
-    ("constant to 0 or 1", op_constant),
+    ("swap == and !=", swap(r"(==|!=)", {"==": "!=", "!=": "=="})),
+    ("swap < and <=", swap(r"(?<![<>=!-])(<=|>=|<|>)(?![<>=])",
+                           {"<": "<=", "<=": "<", ">": ">=", ">=": ">"})),
+    ("swap +1 and -1", swap(r"(?<![+\-])([+\-])(\s*)((\d+)?'[dDbBhH]0*1\b|\b1\b)(?!')",
+                            {"+": "-", "-": "+"})),
+    ("swap && and ||", swap(r"(&&|\|\|)", {"&&": "||", "||": "&&"})),
+    ("constant to 0 or 1", lambda code, span: replace_first(
+        code, span, r"(?<![\w'$])(\d+'[dDbBhH][0-9a-fA-F_]+|'[01]\b|\b\d[\d_]*\b)(?!')", constant_swap)),
     ("drop a term", op_drop_term),
-    ("drop a negation", op_drop_negation),
+    ("drop a negation", lambda code, span: replace_first(code, span, r"(?<![!~=])[!~](?![=^&|])",
+                                                         lambda m: "")),
     ("hold a register", op_hold_register),
 ]
 
@@ -280,9 +263,8 @@ def candidates(path):
             elif procedural <= 0 and (entered or (not opener and ";" in code)):
                 procedural_open = False
 
-        if in_assertions or not code.strip() or DECLARATION.match(code) or ASSERTION.search(code):
-            continue
-        if RESET.match(code):
+        if in_assertions or not code.strip() or DECLARATION.match(code) or ASSERTION.search(code) \
+                or RESET.match(code):
             continue
         condition = CONDITION.match(code)
         if re.match(r"^\s*\.", code) or re.match(r"^\s*\w+\s*(#\s*\(|\w+\s*\()", code) and \
@@ -307,18 +289,8 @@ def candidates(path):
 
 # ROWS
 
-def listed_tests():
-    """Name of every test of the mm list, and whether it is a known issue."""
-    names = {}
-    for raw in (ROOT / "dv" / "tests" / "mm.list").read_text().splitlines():
-        fields = raw.partition("#")[0].split()
-        if len(fields) >= 4:
-            names[fields[0]] = len(fields) == 5
-    return names
-
-
 def new_row(rows, path, number, raw, kind, applicable):
-    tests = listed_tests()
+    tests = {test["name"]: test["known"] for test in read_list(ROOT / "dv" / "tests" / "mm.list")}
     test = next((name for prefix, names in UNIT_TESTS if path.name.startswith(prefix)
                  for name in names if name in tests and not tests[name]), TOP_TEST)
     operator = applicable[len(rows) % len(applicable)]
