@@ -171,6 +171,22 @@ Weaknesses
   takes a cycle and a write-address queue place for each end chunk, so a
   long run of end markers may be uncharged time there too. This was found
   by reasoning and has not been worked through or tested.
+* ``jsd_disp`` was split this release, with its input queue, R request,
+  job end and waiting queue moved into ``jsd_disp_intake``. A proof of the
+  old dispatcher's synthesized netlist against the new RTL ended
+  undecided (the checker paired none of the renamed registers), so the
+  split is checked by the dispatcher's unit tests and proofs, the
+  top-level tests of both builds and the proofs of the new dispatcher's
+  own netlists in ``make pnr``, not by an equivalence proof with the old
+  RTL.
+* A damaged line in one test's coverage data does not fail ``make
+  coverage``, because the merge step accepts it and leaves the figures
+  unchanged. A damaged or missing merged report, and a test that left no
+  data, do fail it.
+* The 300 s limit of a mutant equivalence row includes building its
+  model, so on a heavily loaded machine M21 and the M10-scale check can end
+  undecided before the proof starts. Such a run fails, and both passed
+  when run again on a quieter machine (``make mutants_equiv IDS=...``).
 * Synthesis and layout time the same paths up to about 550 ps apart, in
   both directions (Jungfrau-SD implementation, section Synthesis and layout
   timing). Both read the same cells and agree without wires. Layout
