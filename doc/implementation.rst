@@ -253,11 +253,11 @@ netlist drove that net from a stronger AND2 cell). Layout buffered that net,
 and each of the 326 endpoints that missed in synthesis kept +821.7 ps or more
 after the clock tree (section "Synthesis and layout timing").
 
-The whole mm build (``make synth``, with ``SYNTH_THREADS=4``, on the final
-RTL) has 2,777,851 cells, 524,168 registers and 446 macros, with a worst
-slack of -213.4 ps in ``g_engine[10]`` from ``u_calc.o_s4_cost[0]`` to
-``u_llr.s5_clip_level_r[6]``. The run did not relax its clock. Per
-instance:
+The whole mm build (``make synth SYNTH_THREADS=2`` on the release RTL)
+has 2,768,830 cells, 523,650 registers and 446 macros, with a worst slack
+of -160.6 ps in ``g_engine[1]`` from ``s2_ctx_r[0]`` to
+``u_pen.sel_rank_i_r[0]``, at 74 endpoints. The run did not relax its
+clock. Per instance:
 
 .. list-table::
    :header-rows: 1
@@ -268,54 +268,52 @@ instance:
      - Macros
      - Worst slack (ps)
    * - ``u_csr``
-     - 10,240
-     - 1,756
+     - 10,109
+     - 1,755
      - 1
-     - +538.6
+     - +462.0
    * - ``u_dma``
-     - 32,365
-     - 7,512
+     - 32,689
+     - 7,511
      - 10
-     - +133.3
+     - -54.0
    * - ``u_hbuf``
-     - 26,799
-     - 6,079
+     - 23,030
+     - 6,076
      - 18
-     - +344.7
+     - +174.0
    * - ``u_qrd``
-     - 492,030
-     - 113,915
+     - 492,041
+     - 113,427
      - 145
-     - -130.9
+     - +103.6
    * - ``u_qhy``
-     - 79,376
-     - 19,424
+     - 76,745
+     - 19,423
      - 8
-     - +220.0
+     - +233.4
    * - ``u_disp``
-     - 29,401
-     - 8,457
+     - 29,378
+     - 8,459
      - 0
-     - +216.8
+     - +560.8
    * - ``g_engine[*].u_eng`` (12)
-     - 2,030,844
-     - 352,692
+     - 2,026,891
+     - 352,668
      - 252
-     - -17.4 to -213.4
+     - -160.6 to +51.5
    * - ``u_rob``
-     - 75,197
-     - 14,281
+     - 76,517
+     - 14,279
      - 12
-     - +90.3
+     - +10.1
    * - top level
-     - 1,599
+     - 1,430
      - 52
      - 0
-     - +123.1
+     - +178.9
 
-Every instance but ``u_qrd`` and the twelve engines meets the clock in the
-full run. The engines miss by 17.4 to 213.4 ps, at 832 endpoints, against
-+65.9 ps for the engine alone. By path:
+Six of the twelve engines and ``u_dma`` miss. By path:
 
 .. list-table::
    :header-rows: 1
@@ -323,37 +321,36 @@ full run. The engines miss by 17.4 to 213.4 ps, at 832 endpoints, against
    * - Path
      - Endpoints
      - Worst (ps)
-   * - S4 cost into the clip level of ``jsd_llr`` (``u_calc.o_s4_cost`` to
-       ``u_llr.s5_clip_level_r``)
-     - 48
-     - -213.4
-   * - Context of S4 into the registers of ``jsd_llr`` (``s4_ctx_r`` to
-       ``u_llr.key_r``, ``u_llr.xml_r`` and ``u_llr.s5_clip_level_r``)
-     - 290
-     - -159.3
-   * - Child u sums into ``u_calc.o_s3_child_u`` from the R read
-       (``u_load.u_r.g_macros.rd_row_r``)
-     - 39
-     - -146.6
    * - S2 context and level into the enumerator's rank select
        (``s2_ctx_r`` and ``s2_up_level_r`` to ``u_pen.sel_rank_i_r``)
-     - 4
-     - -136.6
-   * - S4 context, parent and cost into the enumerator's level state
-       (to ``u_pen.left_r`` and ``u_pen.level_r``)
-     - 451
-     - -104.0
+     - 5
+     - -160.6
+   * - S4 parent into the clip level of ``jsd_llr`` (``s4_parent_r`` to
+       ``u_llr.s5_clip_level_r``)
+     - 24
+     - -138.6
+   * - Child u sums from the read of the R macros (``u_load.u_r`` macro
+       read clock to ``u_calc.s3_child_u_r``)
+     - 5
+     - -91.8
+   * - Job read of ``jsd_dma`` into the y packer (``job_rd_r`` to
+       ``u_ypack.buf_r``)
+     - 17
+     - -54.0
+   * - S4 cost into the enumerator's level state (``u_calc.s4_cost_r`` to
+       ``u_pen.level_r``)
+     - 23
+     - -8.9
 
-``u_qrd`` misses by 130.9 ps at two bits of ``u_load.norm_r`` from
-``u_load.partial_r``, and by up to 104.2 ps at eight bits of
-``u_load.partial_r`` from ``u_load.square_r``. The first path keeps
-+150.9 ps when the unit is synthesized alone. An earlier run on the RTL
-before the QR's changes gave -191.5 ps, and without wire loads the engines
-of that run timed at +354.7 to +523.4 ps, so the misses come from the wire
-that the synthesis report gives each net by the area of the whole netlist
-(section "Synthesis and layout timing"). Runs of nearly the same logic
-differ by about 120 ps (-244.6 ps and -120.6 ps before the last changes of
-``jsd_csr`` and ``jsd_disp``, with other paths worst).
+Against the previous full run (-213.4 ps at 832 endpoints), the
+child u no longer starts at the R RAM wrapper's read row register, which
+the wrapper now leaves out with one macro row, and ``u_qrd`` meets the
+clock. Which engines miss changes from run to run (engine 1 here, engine
+10 before), as the estimate's wire of each net depends on the area of the
+whole netlist. ``u_dma`` meets the clock in its layout of the same
+release (+247.7 ps at WC) and met it alone in the last ``make
+synth-units`` run (+139.5 ps). Runs of nearly the same logic have differed by about 120 ps
+(section "Synthesis and layout timing").
 
 The stream build (``make synth VARIANT=stream``, with ``SYNTH_THREADS=4``,
 on the final RTL) has 2,756,209 cells, 520,318 registers and 442 macros,
