@@ -679,11 +679,13 @@ Runs of jobs without vectors
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A bad job, or a job killed before any of its vectors, leaves only an end
-marker in the reorder buffer. The admission's backlog carries up to three
-end markers in a row (Jungfrau-SD microarchitecture, section Admission), so
-a run of three or more such jobs between two jobs whose vectors are in
-flight together is not charged in full there (see the known issues). The
-trace checker looks for this case. At the first dispatch of a job, while a
+marker in the reorder buffer. The admission's backlog used to carry up to
+three end markers in a row, so a run of three or more such jobs between two
+jobs whose vectors are in flight together was not charged in full. It now
+charges every marker of a run while an entry is ahead of the head
+(Jungfrau-SD microarchitecture, section Admission), and
+``unit_disp_end_run`` builds runs of twelve at the ports of ``jsd_disp``.
+The trace checker looks for the case at the block's ports. At the first dispatch of a job, while a
 vector of an earlier job is still unreleased, it counts the registered jobs
 between the two (the run). It prints every such dispatch behind a run of
 two or more with its latency, and gives the longest run (``end_run``) and
@@ -712,7 +714,8 @@ test                                     runs                         output hel
 =======================================  ===========================  ===================================
 
 Results, each from ``make test VARIANT=stream TESTS=<test>`` or ``make test
-TESTS=<test>`` with the seed of its list. The worst latency is over the
+TESTS=<test>`` with the seed of its list, the same before and after the
+admission's new charge. The worst latency is over the
 vectors with no held cycle in their window, and the last two columns give
 the first vectors queued behind a run of two or more.
 
