@@ -9,21 +9,33 @@ Targets missed
 --------------
 
 * Timing at 360 MHz is not met by the full mm build in synthesis. ``make
-  synth`` on the final RTL reports -213.4 ps, with misses in all twelve
-  engines (-17.4 to -213.4 ps, 832 endpoints) and in ``u_qrd`` (-130.9 ps
-  on the norm sum of its loader). The worst engine paths run from the S4
-  cost and context into the registers of ``jsd_llr``, from the R read into
-  the child u sums of S2, and from the S4 context, parent and cost into the
-  enumerator's level state. Runs of nearly the same logic differ by about
-  120 ps. Every unit meets the clock alone (``make synth-units``:
-  ``jsd_eng`` +65.9 ps, ``jsd_qrd`` +58.0 ps, every other unit +82.0 ps or
-  more), and every unit meets it in layout, which is the timing sign-off.
-  The full run's report gives each net a wire that grows with the area of
-  the whole netlist, which costs the engine paths about 150 ps against the
-  unit run (Jungfrau-SD implementation, section Synthesis and layout
-  timing). The child u paths start at the read row register of the R RAM
-  wrapper, which selects nothing with one macro row but is not removed in
-  the full run; leaving that register out for one row is the next fix.
+  synth`` on the release RTL reports -160.6 ps at 74 endpoints, in six of
+  the twelve engines and in ``u_dma`` (-54.0 ps from ``job_rd_r`` into the
+  y packer). The engine paths run from the S2 context into the
+  enumerator's rank select (-160.6 ps), from the S4 parent into the clip
+  level of ``jsd_llr``, from the read of the R macros into the child u sums
+  and from the S4 cost into the enumerator's level state. Every unit meets
+  the clock in layout, which is the timing sign-off. The full run's report
+  gives each net a wire that grows with the area of the whole netlist,
+  which costs the engine paths about 150 ps against the unit run
+  (Jungfrau-SD implementation, section Synthesis and layout timing), and
+  runs of nearly the same logic differ by about 120 ps. The R RAM wrapper
+  no longer keeps a read row register with one macro row, and the child u
+  now misses by at most 91.8 ps (146.6 ps before). The next change is to
+  finish the child u in S3, which must be written into the engine notes
+  and reviewed first.
+* ``jsd_disp`` misses the clock alone in synthesis (``make synth-units
+  UNIT=jsd_disp``, as run by ``make pnr``): -33.6 ps in the mm build and
+  -213.7 ps in the stream build, at 2 and 5 endpoints, on the path from the
+  ``i_rel_tag`` input through the 64-entry cost lookup of the admission
+  into ``u_adm.backlog_r``. The mm miss was already there before this
+  release (-31.2 ps on the same path), after the admission began to charge
+  the end chunk of a job. The stream miss grew with the wider backlog that
+  charges every end marker of a run. Both layouts meet the path (WC setup
+  +127.0 ps and +151.1 ps, ``make pnr``). The fix is to look up the
+  released cost one cycle after the tag arrives, which keeps the backlog
+  one cycle longer on the safe side. It was found on the release RTL after
+  its layout had started and is not made in this release.
 * The stream build's full synthesis (``make synth VARIANT=stream``) on the
   final RTL reports -146.7 ps, with misses in all twelve engines, in
   ``u_sif`` (-119.7 ps from ``job_rd_r`` into ``u_out.buf_r``, a unit that
@@ -229,6 +241,13 @@ Weaknesses
   name, so a rename in the engine breaks the proof and the top-level tests.
 * The top-level tests run in the simulator with 12 engines and in Verilator
   only in the 2-engine coverage builds.
+* The scripts outside the Python model, the stimulus generators and the
+  testbench (make files, the synthesis, layout, equivalence, mutant and
+  coverage scripts and the test runner) hold 3,975 lines, against an aim of
+  about 3,500. Two passes took them from 5,049 lines without dropping a
+  check. Most of what remains is the mutant draw's candidate rules and
+  operators, which must keep giving the same draws, and the three proof
+  methods of the mutant equivalence runner.
 * ``jsd_sif`` repeats the port list and some bookkeeping of ``jsd_dma``.
   They have not been factored into shared code.
 * ``stream_malformed_all_s70`` releases vectors of a killed job 93 cycles
