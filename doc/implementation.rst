@@ -352,10 +352,10 @@ release (+247.7 ps at WC) and met it alone in the last ``make
 synth-units`` run (+139.5 ps). Runs of nearly the same logic have differed by about 120 ps
 (section "Synthesis and layout timing").
 
-The stream build (``make synth VARIANT=stream``, with ``SYNTH_THREADS=4``,
-on the final RTL) has 2,756,209 cells, 520,318 registers and 442 macros,
-with a worst slack of -146.7 ps in ``g_engine[2]`` from ``s4_parent_r[1]``
-to ``u_pen.level_r[2677]``, at 713 endpoints. Per instance:
+The stream build (``make synth VARIANT=stream SYNTH_THREADS=2`` on the
+release RTL) has 2,756,850 cells, 520,485 registers and 442 macros, with a
+worst slack of -91.3 ps in ``u_disp`` from ``head_vrec_r[503]`` to
+``u_adm.bound3_r[14]``, at 324 endpoints. Per instance:
 
 .. list-table::
    :header-rows: 1
@@ -366,57 +366,61 @@ to ``u_pen.level_r[2677]``, at 713 endpoints. Per instance:
      - Macros
      - Worst slack (ps)
    * - ``u_csr``
-     - 7,703
-     - 1,279
+     - 7,602
+     - 1,278
      - 1
-     - +580.0
+     - +539.5
    * - ``u_sif``
-     - 17,985
-     - 4,668
+     - 17,958
+     - 4,667
      - 6
-     - -119.7
+     - +71.8
    * - ``u_hbuf``
-     - 26,805
-     - 6,079
+     - 23,094
+     - 6,076
      - 18
-     - +422.0
+     - +503.0
    * - ``u_qrd``
-     - 492,604
-     - 113,443
+     - 492,097
+     - 113,427
      - 145
-     - -9.9
+     - +36.3
    * - ``u_qhy``
-     - 78,946
-     - 19,424
+     - 78,788
+     - 19,423
      - 8
-     - +239.1
+     - +199.0
    * - ``u_disp``
-     - 29,284
-     - 8,399
+     - 30,085
+     - 8,614
      - 0
-     - +160.0
+     - -91.3
    * - ``g_engine[*].u_eng`` (12)
-     - 2,026,309
-     - 352,692
+     - 2,031,839
+     - 352,668
      - 252
-     - -19.8 to -146.7
+     - -90.1 to +71.0
    * - ``u_rob``
-     - 74,876
-     - 14,282
+     - 74,961
+     - 14,280
      - 12
-     - +135.3
+     - +57.2
    * - top level
-     - 1,697
+     - 426
      - 52
      - 0
-     - +98.7
+     - +157.5
 
-Every engine misses, on the same kinds of path as in the mm build.
-``u_sif`` misses by 119.7 ps at 30 endpoints, from ``job_rd_r`` into
-``u_out.buf_r``, although it meets the clock alone (+223.7 ps, ``make
-synth-units VARIANT=stream``) and in layout (+280.0 ps), and an earlier full
-run on nearly the same RTL gave it +11.9 ps. ``u_qrd`` misses by 9.9 ps on
-the norm sum of its loader.
+Nine engines miss, on the paths of the mm build: the S4 parent into the
+enumerator's level state (254 endpoints, 250 of them in one engine, -68.0
+ps), the S4 cost into the clip level of ``jsd_llr`` (23, -90.1 ps), the
+child u sums from the read of the R macros (12, -90.0 ps) and the S2
+context into the rank select (3, -65.4 ps). ``u_disp`` misses at five
+endpoints on the release bound of its admission, from the head's record
+into ``u_adm.bound3_r``, a path that the wider charge of end markers
+lengthened. It meets in layout (+151.1 ps at WC, ``make pnr
+VARIANT=stream``). ``u_sif``, which missed by 119.7 ps in the previous
+full run, now meets.
 
 Layout results
 --------------

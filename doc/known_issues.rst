@@ -37,10 +37,10 @@ Targets missed
   one cycle longer on the safe side. It was found on the release RTL after
   its layout had started and is not made in this release.
 * The stream build's full synthesis (``make synth VARIANT=stream``) on the
-  final RTL reports -146.7 ps, with misses in all twelve engines, in
-  ``u_sif`` (-119.7 ps from ``job_rd_r`` into ``u_out.buf_r``, a unit that
-  meets the clock alone by +223.7 ps and in layout by +280.0 ps) and in
-  ``u_qrd`` (-9.9 ps).
+  release RTL reports -91.3 ps at 324 endpoints, in nine engines on the
+  same paths as the mm build and in ``u_disp`` (-91.3 ps from the head's
+  record into the release bound of its admission, which meets in layout by
+  +151.1 ps at WC). ``u_sif`` and ``u_qrd`` meet the clock in this run.
 * Engine utilization in the stream build is 70.8% at the operating point
   (``make test VARIANT=stream TESTS=stream_util_4x4_16``, listed as known).
   The 64-bit input carries 16 beats per 4 vectors at 4x4 reuse 4, so at
