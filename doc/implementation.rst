@@ -181,8 +181,13 @@ Every figure below was taken with synthesis reading the LEF, on the RTL as it
 stood in the tree during each run. Figures from before the LEF was read are
 not comparable and are left out.
 
-Each unit alone (``make synth-units``, ``VARIANT=stream`` for ``jsd_sif``,
-slow corner, 2,778 ps):
+Each unit alone, slow corner, 2,778 ps, on the release RTL, from the unit
+syntheses that ``make pnr`` and ``make pnr VARIANT=stream`` ran before
+each layout (the same run as ``make synth-units``). The QR's row is from
+``make synth-units UNIT=jsd_qrd`` on the RTL before this release, whose QR
+files have changed since only in assertions, comments and names; ``make
+pnr`` synthesizes the QR with its parts kept instead (section "Sorted QR
+layout by part").
 
 .. list-table::
    :header-rows: 1
@@ -193,10 +198,15 @@ slow corner, 2,778 ps):
      - Macros
      - Worst slack (ps)
    * - ``jsd_csr``
-     - 9,703
-     - 1,754
+     - 9,652
+     - 1,755
      - 1
-     - +113.2
+     - +74.4
+   * - ``jsd_csr`` (stream)
+     - 7,829
+     - 1,518
+     - 1
+     - +168.5
    * - ``jsd_dma``
      - 32,138
      - 7,505
@@ -207,7 +217,7 @@ slow corner, 2,778 ps):
      - 6,077
      - 18
      - +480.4
-   * - ``jsd_qrd``
+   * - ``jsd_qrd`` (before this release)
      - 490,749
      - 113,427
      - 145
@@ -218,10 +228,15 @@ slow corner, 2,778 ps):
      - 8
      - +109.8
    * - ``jsd_disp``
-     - 30,024
-     - 8,705
+     - 29,939
+     - 8,706
      - 0
-     - +82.0
+     - -33.6
+   * - ``jsd_disp`` (stream)
+     - 30,605
+     - 8,866
+     - 0
+     - -213.7
    * - ``jsd_eng`` (one of 12)
      - 168,641
      - 29,407
@@ -238,11 +253,16 @@ slow corner, 2,778 ps):
      - 6
      - +223.7
 
-Every unit meets the clock alone. The engine's worst path runs from the read
-of its R macros into ``u_calc.o_s3_child_u[30]`` (+65.9 ps, 33 cells deep).
-The unit runs were made on the merged RTL of the last timing changes, the
-engine's on its second set of changes and the QR's after its own changes
-landed. The stream interface's RTL is that of its deeper y queue.
+Every unit but ``jsd_disp`` meets the clock alone. ``jsd_disp`` misses on
+the path from its ``i_rel_tag`` input through the admission's cost lookup
+into ``u_adm.backlog_r`` (2 endpoints in the mm build, 5 in the stream
+build, whose wider backlog charges every end marker of a run), and meets
+it in layout (section Layout results). The engine and the units other
+than ``jsd_csr`` and ``jsd_disp`` came out as in the previous run, cell for
+cell.
+
+The engine's worst path alone runs from the read of its R macros into the
+child u sums of S3 (+65.9 ps, 33 cells deep).
 
 ``jsd_hbuf`` now registers the QR result before it writes the slot macros,
 which adds one cycle to the write and 3,835 registers. Before, the result's
