@@ -183,11 +183,10 @@ not comparable and are left out.
 
 Each unit alone, slow corner, 2,778 ps, on the release RTL, from the unit
 syntheses that ``make pnr`` and ``make pnr VARIANT=stream`` ran before
-each layout (the same run as ``make synth-units``). The QR's row is from
-``make synth-units UNIT=jsd_qrd`` on the RTL before this release, whose QR
-files have changed since only in assertions, comments and names; ``make
-pnr`` synthesizes the QR with its parts kept instead (section "Sorted QR
-layout by part").
+each layout (the same run as ``make synth-units``), and for the QR from
+``make synth-units UNIT=jsd_qrd SYNTH_THREADS=2``. ``make pnr``
+synthesizes the QR with its parts kept instead (section "Sorted QR layout
+by part").
 
 .. list-table::
    :header-rows: 1
@@ -217,11 +216,11 @@ layout by part").
      - 6,077
      - 18
      - +480.4
-   * - ``jsd_qrd`` (before this release)
-     - 490,749
+   * - ``jsd_qrd``
+     - 493,583
      - 113,427
      - 145
-     - +58.0
+     - -109.2
    * - ``jsd_qhy``
      - 78,174
      - 19,440
@@ -253,13 +252,18 @@ layout by part").
      - 6
      - +223.7
 
-Every unit but ``jsd_disp`` meets the clock alone. ``jsd_disp`` misses on
-the path from its ``i_rel_tag`` input through the admission's cost lookup
-into ``u_adm.backlog_r`` (2 endpoints in the mm build, 5 in the stream
-build, whose wider backlog charges every end marker of a run), and meets
-it in layout (section Layout results). The engine and the units other
-than ``jsd_csr`` and ``jsd_disp`` came out as in the previous run, cell for
-cell.
+Every unit but ``jsd_disp`` and ``jsd_qrd`` meets the clock alone.
+``jsd_disp`` misses on the path from its ``i_rel_tag`` input through the
+admission's cost lookup into ``u_adm.backlog_r`` (2 endpoints in the mm
+build, 5 in the stream build, whose wider backlog charges every end marker
+of a run). ``jsd_qrd`` misses at 3 endpoints in one CORDIC column of step 0
+(``g_step[0].u_step.g_layer[2].u_layer.col_r[16][139]`` to
+``col_r[17][139]``, 35 cells deep), where the previous unit run gave
++58.0 ps. Its parts, synthesized with the loader and steps kept, came out
+cell for cell as in the previous layout runs, and every part meets the
+clock in layout, as ``jsd_disp`` does (section Layout results). The engine
+and the units other than ``jsd_csr``, ``jsd_disp`` and ``jsd_qrd`` came out
+as in the previous run, cell for cell.
 
 The engine's worst path alone runs from the read of its R macros into the
 child u sums of S3 (+65.9 ps, 33 cells deep).

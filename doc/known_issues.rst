@@ -36,6 +36,12 @@ Targets missed
   released cost one cycle after the tag arrives, which keeps the backlog
   one cycle longer on the safe side. It was found on the release RTL after
   its layout had started and is not made in this release.
+* ``jsd_qrd`` misses the clock alone in synthesis by 109.2 ps at 3
+  endpoints (``make synth-units UNIT=jsd_qrd`` on the release RTL), in one
+  CORDIC column of step 0 (``g_layer[2]``, ``col_r[16]`` to ``col_r[17]``,
+  35 cells deep). The previous unit run gave +58.0 ps. Every QR part meets
+  the clock in layout, and the QR meets it in both full runs (+103.6 ps
+  and +36.3 ps). The path has not been traced further.
 * The stream build's full synthesis (``make synth VARIANT=stream``) on the
   release RTL reports -91.3 ps at 324 endpoints, in nine engines on the
   same paths as the mm build and in ``u_disp`` (-91.3 ps from the head's
