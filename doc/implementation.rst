@@ -449,33 +449,23 @@ full run, now meets.
 Layout results
 --------------
 
-Every unit was laid out by ``make pnr JOBS=3``, in one call for each build
-(``VARIANT=stream`` for the stream build), on the same RTL and run side by
-side, with the config and macro placement described above. Each call
-synthesized and laid out every unit, proved every netlist and ran the
-netlist tests, and each failed only on QR step 2, which missed hold at BC
-by 0.9 ps (section "Sorted QR layout by part"). The mm call took 5,528 s
-and the stream call 5,504 s. Two changes came after those calls. The QR
-steps are now repaired with a larger hold margin, and ``make pnr
-UNIT=jsd_qrd`` passed with it. The admission of ``jsd_disp`` now charges
-the end chunk of a job, and ``make pnr UNIT=jsd_disp`` passed again in both
-builds. The other RTL changes since the two calls are in assertions, which
-synthesis does not read, and the netlist of ``jsd_sif`` synthesized again
-on the final RTL is the same file. The rows of ``jsd_disp`` are from those
-two later calls (``make pnr UNIT=jsd_disp`` and ``make pnr UNIT=jsd_disp
-VARIANT=stream``). A unit is now synthesized alone with the parameters that
-``jsd_top`` gives it in the build, which differ from the defaults only for
-the dispatcher of the stream build (``OUT_BYTES`` = 8, the byte width of
-its output beat). Before, the stream build's dispatcher was synthesized,
-laid out and proved with the default of the mm build. The units shared by
-the two builds came out the same in both, except ``jsd_csr``, whose stream
-netlist is smaller, and ``jsd_disp``. The engines differ only by
-``ENGINE_ID``, and the one laid out has its default.
-Cells are counted after layout without fillers and taps, and macros are
-counted among them. Slacks are in ps, setup and hold at each corner, and
-the skew is that of the final clock tree without the clock uncertainty.
-Times are those of the mm call, or of the stream call for ``jsd_sif``, at a
-load average of 20 to 48 on 8 cores.
+Every unit was laid out by ``make pnr JOBS=3`` on the release RTL, in one
+call for each build (``VARIANT=stream`` for the stream build), run side by
+side with the config and macro placement described above. Each call
+synthesized and laid out every unit and QR part, proved every netlist and
+ran the netlist tests, and both passed. A unit is synthesized alone with
+the parameters that ``jsd_top`` gives it in the build, which differ from
+the defaults only for the dispatcher of the stream build (``OUT_BYTES`` =
+8, the byte width of its output beat). The units shared by the two builds
+came out cell for cell the same in both, except ``jsd_csr`` and
+``jsd_disp``, which have rows of their own. The engines differ only by
+``ENGINE_ID``, and the one laid out has its default. Cells are counted
+after layout without fillers and taps, and macros are counted among them.
+Slacks are in ps, setup and hold at each corner, and the skew is that of
+the final clock tree without the clock uncertainty. Times are those of the
+mm call, or of the stream call for the stream rows, at a load average of
+15 to 60 on 8 cores, while the continuous integration run and both full
+syntheses shared the machine.
 
 .. list-table::
    :header-rows: 1
@@ -491,104 +481,104 @@ load average of 20 to 48 on 8 cores.
      - Time (s)
      - Result
    * - ``jsd_csr``
-     - 10,392 (1)
-     - 21,641
-     - 11,001 of 11,001
+     - 10,256 (1)
+     - 21,628
+     - 10,864 of 10,864
      - 0
-     - 282.3 / 52.6
-     - 396.6 / 20.4
-     - 18.7
-     - 125
+     - +251.2 / +53.5
+     - +383.2 / +25.7
+     - 29.0
+     - 239
      - passed
    * - ``jsd_csr`` (stream)
      - 8,416 (1)
      - 20,391
      - 8,769 of 8,769
      - 0
-     - 270.3 / 50.7
-     - 388.2 / 19.1
+     - +270.3 / +50.7
+     - +388.2 / +19.1
      - 19.5
-     - 122
+     - 230
      - passed
    * - ``jsd_disp``
-     - 34,986 (0)
-     - 12,053
-     - 37,287 of 37,287
+     - 34,325 (0)
+     - 12,061
+     - 36,625 of 36,625
      - 0
-     - 104.6 / 26.8
-     - 311.2 / 16.4
-     - 22.6
-     - 108
+     - +127.0 / +33.1
+     - +324.4 / +20.6
+     - 19.0
+     - 132
      - passed
    * - ``jsd_disp`` (stream)
-     - 33,979 (0)
-     - 11,969
-     - 36,287 of 36,287
+     - 35,522 (0)
+     - 12,319
+     - 37,837 of 37,837
      - 0
-     - 123.2 / 31.4
-     - 324.0 / 19.7
-     - 18.5
-     - 111
+     - +151.1 / +26.9
+     - +334.6 / +15.8
+     - 22.8
+     - 139
      - passed
    * - ``jsd_dma``
      - 35,947 (10)
      - 39,728
      - 37,263 of 37,263
      - 0
-     - 247.7 / 38.6
-     - 371.3 / 16.2
+     - +247.7 / +38.6
+     - +371.3 / +16.2
      - 26.7
-     - 242
+     - 291
      - passed
-   * - ``jsd_eng`` (one of 12)
-     - 186,830 (21)
+   * - ``jsd_eng``
+     - 185,682 (21)
      - 117,410
-     - 194,991 of 194,991
+     - 193,843 of 193,843
      - 0
-     - 315.2 / 25.1
-     - 411.3 / 10.6
-     - 48.6
-     - 654
+     - +315.8 / +38.3
+     - +410.8 / +13.2
+     - 32.6
+     - 774
      - passed
    * - ``jsd_hbuf``
      - 43,972 (18)
      - 123,956
      - 52,020 of 52,020
      - 0
-     - 713.7 / 31.1
-     - 1,176.0 / 0.9
+     - +713.7 / +31.1
+     - +1176.0 / +0.9
      - 27.9
-     - 258
+     - 517
      - passed
    * - ``jsd_qhy``
      - 87,004 (8)
      - 66,145
      - 96,437 of 96,437
      - 0
-     - 625.7 / 30.3
-     - 1,152.8 / 9.2
+     - +625.7 / +30.3
+     - +1152.8 / +9.2
      - 30.0
-     - 298
+     - 344
      - passed
    * - ``jsd_rob``
      - 87,926 (12)
      - 69,877
      - 99,306 of 99,306
      - 0
-     - 710.5 / 14.9
-     - 1,174.1 / 1.8
+     - +710.5 / +14.9
+     - +1174.1 / +1.8
      - 26.9
-     - 321
+     - 283
      - passed
    * - ``jsd_sif`` (stream)
-     - 21,161 (6)
+     - 20,944 (6)
      - 27,396
-     - 21,973 of 21,973
+     - 21,756 of 21,756
      - 0
-     - 280.0 / 39.6
-     - 388.9 / 13.4
-     - 27.8
-     - 198
+     - +279.6 / +37.7
+     - +387.5 / +14.0
+     - 36.6
+     - 178
      - passed
 
 Every layout made with the final macro placement routed with no violation,
@@ -616,9 +606,8 @@ With the tree built to 50 ps, ``jsd_sif`` came out at 49.0 ps, and at
 failed. Built to 40 ps the same netlist came out at 27.8 ps, so every
 layout in the table was made with the tree built to 40 ps.
 
-The times are wall-clock on a shared machine with 8 cores, whose load
-average fell from about 40 to 15 during these runs, so they compare poorly
-between units.
+The hold slack at BC stays small in ``jsd_hbuf`` (0.9 ps) and ``jsd_rob``
+(1.8 ps), as in the earlier runs.
 
 Sorted QR layout by part
 ~~~~~~~~~~~~~~~~~~~~~~~~
