@@ -650,14 +650,14 @@ routing.
 The parts were then laid out a third time with the config's own macro
 placement (``syn/layout/place_macros.tcl``, columns off the core edge with
 the pins clear of M3 and M5 tracks) and its 2 um halo, with no setting of
-our own, and each passed. On the final RTL, in the ``make pnr`` runs of both
-builds, step 2 then failed hold at BC by 0.9 ps, on the paths from its
-``i_col_data`` ports through the port buffers into the data pins of a column
-buffer macro, whose hold time is 50 ps. This is the case of ``jsd_dma``, so
-the config now repairs the steps with the same 25 ps hold margin, and
-``make pnr UNIT=jsd_qrd JOBS=3`` passed in one call (2,957 s): the QR's
-synthesis, the six layouts, both proofs of every part and the mm netlist
-test. These are its results, on the final RTL:
+our own, and each passed. In the ``make pnr`` calls of the previous
+release candidate, step 2 then failed hold at BC by 0.9 ps, on the paths
+from its ``i_col_data`` ports through the port buffers into the data pins
+of a column buffer macro, whose hold time is 50 ps. This is the case of
+``jsd_dma``, so the config repairs the steps with the same 25 ps hold
+margin. The table gives the parts as laid out by the ``make pnr`` call of
+the mm build on the release RTL, with its times. The stream call laid out
+the same netlists to the same figures.
 
 .. list-table::
    :header-rows: 1
@@ -680,7 +680,7 @@ test. These are its results, on the final RTL:
      - +254.7 / +28.6
      - +414.6 / +12.8
      - 24.4
-     - 130
+     - 342
      - passed
    * - step 0
      - 160,953 (29)
@@ -690,7 +690,7 @@ test. These are its results, on the final RTL:
      - +184.1 / +41.9
      - +934.5 / +5.0
      - 29.5
-     - 490
+     - 1,487
      - passed
    * - step 1
      - 121,463 (22)
@@ -700,17 +700,17 @@ test. These are its results, on the final RTL:
      - +239.2 / +37.5
      - +943.6 / +2.0
      - 33.2
-     - 535
+     - 820
      - passed
    * - step 2
-     - 96,422 (9)
-     - 77,752
-     - 111,173 of 111,173
+     - 96,175 (9)
+     - 77,760
+     - 110,922 of 110,922
      - 0
-     - +215.7 / +25.2
-     - +932.3 / +1.5
-     - 30.5
-     - 321
+     - +276.7 / +32.9
+     - +967.6 / +2.8
+     - 27.7
+     - 243
      - passed
    * - step 3
      - 46,050 (5)
@@ -720,7 +720,7 @@ test. These are its results, on the final RTL:
      - +342.7 / +54.2
      - +981.8 / +12.4
      - 26.5
-     - 106
+     - 141
      - passed
    * - top (``jsd_qrd_top``)
      - 80,704 (80)
@@ -730,17 +730,14 @@ test. These are its results, on the final RTL:
      - +380.0 / +29.1
      - +444.4 / +2.1
      - 26.0
-     - 243
+     - 302
      - passed
 
-The loader and the top are not repaired with the larger margin and came out
-the same as in the two ``make pnr`` runs. With the 10 ps margin of those
-runs step 2 had 89,646 cells and -0.9 ps of hold slack at BC, and steps 0,
-1 and 3 passed with +1.6, +0.7 and +4.8 ps. The QR netlists of
-the two builds are the same file (the same RTL, and the two ``make
-qrd-synth`` netlists compared equal), so the QR was not laid out again for
-the stream build. The hold margins at BC of the steps and the top stay
-small (1.5 to 12.4 ps).
+The loader and the top are not repaired with the larger margin. With the
+10 ps margin of the earlier calls step 2 had 89,646 cells and -0.9 ps of
+hold slack at BC, and steps 0, 1 and 3 passed with +1.6, +0.7 and +4.8 ps.
+The hold margins at BC of the steps and the top stay small (2.0 to 12.4
+ps).
 
 Step 3 first came out with 53.8 ps of skew, over the 50 ps bound, with the
 clock tree built to that bound. Its worst pair was a register at 227.8 ps
