@@ -995,16 +995,15 @@ Equivalence and netlist test results
 ------------------------------------
 
 Each unit's synthesized and routed netlists were proved against its RTL by
-the ``pnr-equiv`` step of the ``make pnr`` calls of the layout table, on the
-same netlists, with the parameters that ``jsd_top`` gives the unit in its
-build. The checker ran with two threads (``EQUIV_THREADS=2``), and times are
-wall-clock under a load average of 20 to 48. Times are those of the mm
-call, or of the stream call for the stream rows, and those of ``jsd_disp``
-come from the later calls. The units shared by the builds were proved in
-both calls, in about the same times. Every proof pairs registers by their
-function (``mode: replace``), so the RTL may start in any state, and every
-proof but those of ``jsd_eng``, whose RTL has no such x, treats the x of a
-default branch in the RTL as a don't-care.
+the ``pnr-equiv`` step of the two ``make pnr`` calls of the layout table,
+on the same netlists, with the parameters that ``jsd_top`` gives the unit
+in its build. The checker ran with two threads (``EQUIV_THREADS=2``), and
+times are wall-clock. Times are those of the mm call, or of the stream call
+for the stream rows. The units shared by the builds were proved in both
+calls. Every proof pairs registers by their function (``mode: replace``),
+so the RTL may start in any state, and every proof but those of
+``jsd_eng``, whose RTL has no such x, treats the x of a default branch in
+the RTL as a don't-care.
 
 .. list-table::
    :header-rows: 1
@@ -1013,47 +1012,44 @@ default branch in the RTL as a don't-care.
      - Synthesized netlist
      - Routed netlist
    * - ``jsd_csr``
-     - proved, 6 s
+     - proved, 8 s
      - proved, 6 s
    * - ``jsd_csr`` (stream)
      - proved, 6 s
-     - proved, 4 s
+     - proved, 6 s
    * - ``jsd_disp``
-     - proved, 12 s
-     - proved, 15 s
+     - proved, 18 s
+     - proved, 20 s
    * - ``jsd_disp`` (stream)
-     - proved, 12 s
-     - proved, 14 s
+     - proved, 20 s
+     - proved, 23 s
    * - ``jsd_dma``
-     - proved, 15 s
-     - proved, 31 s
+     - proved, 25 s
+     - proved, 26 s
    * - ``jsd_eng``
-     - proved, 160 s
-     - proved, 310 s
+     - proved, 165 s
+     - proved, 179 s
    * - ``jsd_hbuf``
-     - proved, 19 s
-     - proved, 22 s
+     - proved, 14 s
+     - proved, 12 s
    * - ``jsd_qhy``
-     - proved, 72 s
-     - proved, 162 s
+     - proved, 57 s
+     - proved, 66 s
    * - ``jsd_rob``
-     - proved, 84 s
-     - proved, 93 s
+     - proved, 47 s
+     - proved, 50 s
    * - ``jsd_sif`` (stream)
-     - proved, 8 s
-     - proved, 9 s
+     - proved, 12 s
+     - proved, 11 s
 
 ``jsd_qrd`` is proved by part, in its own subsection.
 
-``make pnr-netlist`` passed in both calls. The one-engine mm top (896,463
-cells, 199,019 registers, synthesized in 263 s) ran ``back_to_back`` in
-69 s and the reset check in 15 s. The one-engine stream top (875,503 cells,
-195,638 registers, synthesized in 327 s) ran ``back_to_back`` in 46 s and
-the reset check in 16 s, with all 7 control outputs known. The later
-``make pnr UNIT=jsd_disp`` calls ran the same steps on the final RTL and
-passed: the mm top (895,041 cells, 199,022 registers, synthesized in 144 s)
-in 31 s and 8 s, and the stream top (874,788 cells, 195,655 registers,
-synthesized in 253 s) in 22 s and 3 s.
+``make pnr-netlist`` passed in both calls. The one-engine mm top (895,110
+cells, 199,018 registers, synthesized in 203 s) ran ``back_to_back`` in
+32 s and the reset check in 6 s, with all 10 control outputs known. The
+one-engine stream top (875,661 cells, 195,867 registers, synthesized in
+266 s) ran ``back_to_back`` in 40 s and the reset check in 5 s, with all 7
+control outputs known. One reset testbench serves both builds.
 The engine progress checker binds to internal engine state, which the
 netlist does not keep, so it is left out of the netlist test.
 
@@ -1064,7 +1060,7 @@ Sorted QR proof by part
 so the proof costs no slack. The loader and each step are proved alone
 against their RTL (a step against ``jsd_qrd_step`` with its own ``P``), from
 the cut of the ``make qrd-synth`` netlist (``NETLIST=synth``) or from the
-part's final layout netlist (``NETLIST=routed``, the default). The top is
+part's final layout netlist (``NETLIST=routed``), one of which must be named, and ``make pnr`` runs both. The top is
 proved as the unit's top with the loader and the steps as black boxes in
 both the netlist and the reference (``tools/equiv.sh``): from the
 synthesized netlist of the unit, or from the routed netlist of the cut
@@ -1072,9 +1068,9 @@ inside the unit's top rebuilt around it (``syn/qrd_top_cut.py`` writes
 both the cut and that rebuilt top). Together the proofs cover every cell of
 the unit. Each proof lets registers pair by function (``mode: replace``),
 and the proofs of the loader and the top treat the x of a default branch in
-the RTL as a don't-care. The figures are those of ``make pnr UNIT=jsd_qrd
-JOBS=3``, with the checker on two threads, on the netlists of the table in
-"Sorted QR layout by part".
+the RTL as a don't-care. The figures are those of the ``make pnr`` call of the
+mm build, with the checker on two threads, on the netlists of the table in
+"Sorted QR layout by part". The stream call proved the same netlists.
 
 .. list-table::
    :header-rows: 1
@@ -1083,23 +1079,23 @@ JOBS=3``, with the checker on two threads, on the netlists of the table in
      - Synthesized netlist
      - Routed netlist
    * - ``jsd_qrd_load``
-     - proved, 27 s, x as don't-care
-     - proved, 26 s, x as don't-care
+     - proved, 46 s, x as don't-care
+     - proved, 42 s, x as don't-care
    * - step 0
-     - proved, 89 s
-     - proved, 92 s
+     - proved, 185 s
+     - proved, 179 s
    * - step 1
-     - proved, 83 s
-     - proved, 106 s
+     - proved, 193 s
+     - proved, 205 s
    * - step 2
-     - proved, 76 s
-     - proved, 87 s
+     - proved, 119 s
+     - proved, 136 s
    * - step 3
-     - proved, 37 s
-     - proved, 41 s
+     - proved, 47 s
+     - proved, 50 s
    * - top, with the loader and steps as boxes
-     - proved, 47 s, x as don't-care
-     - proved, 164 s, x as don't-care
+     - proved, 62 s, x as don't-care
+     - proved, 241 s, x as don't-care
 
 A side run that tried the synthesized cut inside the rebuilt top ended
 undecided (exit 2, a difference under a guessed pairing of
@@ -1110,10 +1106,6 @@ looked further into that run.
 Not run
 -------
 
-- A passing ``make pnr`` call for the whole of either build on the final
-  RTL. The whole calls of both builds failed on QR step 2 alone, and the QR
-  and the dispatcher passed their own calls after their last changes
-  (section Layout results).
 - Layout of the whole QR as one unit past global routing. It is laid out
   by part.
 - Hold timing in synthesis, which the synthesis tool does not check. Hold is

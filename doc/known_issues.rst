@@ -62,29 +62,17 @@ Targets missed
 Layout
 ------
 
-* ``make pnr`` has not passed in one call for the whole of either build on
-  the final RTL. The calls of both builds (``make pnr JOBS=3`` and ``make
-  pnr VARIANT=stream JOBS=3``, about 5,500 s each) laid out, proved and
-  tested every unit and QR part and failed only on QR step 2, which missed
-  hold at BC by 0.9 ps on paths from its column data ports into a buffer
-  macro. After the config gave the steps the 25 ps hold margin of
-  ``jsd_dma``, ``make pnr UNIT=jsd_qrd`` passed. The dispatcher's admission
-  changed after the two calls, and ``make pnr UNIT=jsd_disp`` passed in both
-  builds. The whole calls, about 90 minutes each, were not repeated after
-  those changes (Jungfrau-SD implementation, section Layout results).
-* The hold slack at BC is small in several layouts: 0.9 ps in ``jsd_hbuf``,
-  1.5 to 5.0 ps in QR steps 0 to 2 with the larger margin, 1.8 ps in
-  ``jsd_rob`` and 2.1 ps in the QR's top. In ``jsd_hbuf`` and step 2 these
-  are paths from input ports into macro data pins, whose hold time is
+* The hold slack at BC is small in several layouts of the release calls:
+  0.9 ps in ``jsd_hbuf``, 2.0 to 5.0 ps in QR steps 0 to 2 with the larger
+  margin, 1.8 ps in ``jsd_rob`` and 2.1 ps in the QR's top. In ``jsd_hbuf``
+  and step 2 these are paths from input ports into macro data pins, whose hold time is
   50 ps, and they depend on the 30 ps minimum input delay of the SDC. The
   others were not traced.
 * ``jsd_qrd`` is laid out by part (its loader, its four column steps and
   the rest of the unit cut out as its top), not whole. The whole unit was
   taken to global routing once, with no negative slack there.
-* The stream build's dispatcher was synthesized, laid out and proved with
-  the mm build's output beat width before ``make pnr`` learnt the
-  parameters that ``jsd_top`` gives a unit. The engines are laid out and
-  proved with the default ``ENGINE_ID`` only.
+* The engines are laid out and proved with the default ``ENGINE_ID``
+  only.
 * ``jsd_qrd_load`` misses by 67.2 ps on its norm sum when the QR is
   synthesized with its parts kept as modules (``make qrd-synth``). The
   loader's layout meets that path with +254.7 ps.
