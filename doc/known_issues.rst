@@ -29,8 +29,7 @@ Targets missed
   -213.7 ps in the stream build, at 2 and 5 endpoints, on the path from the
   ``i_rel_tag`` input through the 64-entry cost lookup of the admission
   into ``u_adm.backlog_r``. The mm miss was already there before this
-  release (-31.2 ps on the same path), after the admission began to charge
-  the end chunk of a job. The stream miss grew with the wider backlog that
+  release (-31.2 ps on the same path). The stream miss grew with the wider backlog that
   charges every end marker of a run. Both layouts meet the path (WC setup
   +127.0 ps and +151.1 ps, ``make pnr``). The fix is to look up the
   released cost one cycle after the tag arrives, which keeps the backlog
@@ -65,8 +64,8 @@ Layout
 * The hold slack at BC is small in several layouts of the release calls:
   0.9 ps in ``jsd_hbuf``, 2.0 to 5.0 ps in QR steps 0 to 2 with the larger
   margin, 1.8 ps in ``jsd_rob`` and 2.1 ps in the QR's top. In ``jsd_hbuf``
-  and step 2 these are paths from input ports into macro data pins, whose hold time is
-  50 ps, and they depend on the 30 ps minimum input delay of the SDC. The
+  and step 2 these are paths from input ports into macro data pins, whose
+  hold time is 50 ps, and they depend on the 30 ps minimum input delay of the SDC. The
   others were not traced.
 * ``jsd_qrd`` is laid out by part (its loader, its four column steps and
   the rest of the unit cut out as its top), not whole. The whole unit was
