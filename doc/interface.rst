@@ -272,7 +272,7 @@ Performance counters
 The counters count while ``PERF_CTRL.EN`` is set and are cleared by writing
 ``CLEAR``. ``CYCLES`` counts clock cycles. ``BUSY`` adds, every cycle, the
 number of engines whose issue slot in that cycle belongs to a context that
-holds a vector under search. ``PAIRS`` counts visited node pairs, and
+holds a vector under search. ``PAIRS`` counts visited node pairs (a look-ahead probe is not a visit), and
 ``VECTORS`` counts released vectors. Engine utilization over a window is
 ``BUSY / (CYCLES x NUM_ENGINES)``. Reading a ``_LO`` half captures the
 matching ``_HI`` half, so a ``_LO`` then ``_HI`` read pair is consistent.
@@ -327,7 +327,9 @@ word   bits        field           meaning
 0      [9]         ``sigma_mode``  0 one 1/σ² per job (word 1), 1 one per
                                    subcarrier (in the y record)
 0      [10]        ``irq``         request ``IRQ_STATUS.DONE`` at retirement
-0      [15:11]     reserved
+0      [11]        ``lookahead``   0 plain search, 1 search with the
+                                   look-ahead probe (section "Look-ahead")
+0      [15:12]     reserved
 0      [22:16]     ``clip``        LLR clip, 1 to 127 LLR units
 0      [23]        reserved
 0      [29:24]     ``llr_shift``   LLR scale exponent, 0 to 63
@@ -645,6 +647,66 @@ the budget is spent, whichever comes first. Every visited pair counts one
 against the budget, including removed and skipped pairs. An unbounded
 budget never ends the search. With any legal budget the first ``nt`` visits
 reach a leaf.
+
+Look-ahead
+~~~~~~~~~~
+
+A job with ``lookahead`` set adds a probe to the search. A probe is a pair
+of the visited level whose Tc is compared with the level radius, and a probe
+over it removes a region of that level's grid before the search gets there.
+With ``lookahead`` clear nothing below applies and the search is exactly the
+one above.
+
+A visit is horizontal when it is not the first visit of its level since the
+level was last entered. The first visit after entering a level carries no
+probe. Every horizontal visit carries at most one probe of its own level.
+
+Each level holds, besides its staircase, a probe phase (D, I, Q or done),
+two bisection bounds lo and hi, the phase-D result t and three cuts: the
+diagonal cut m_D, the in-phase limit m_I and the quadrature limit m_Q.
+Entering a level (the descent into it, or the start of the search at level
+``nt``) sets the phase to D, lo = 0, hi = L-1 and m_D = m_I = m_Q = L, together
+with the staircase. A pair (i, q) is inside the cuts when i < m_I, q < m_Q,
+and i < m_D or q < m_D. Wherever the staircase rules above speak of an alive
+pair, a pair must be both alive and inside the cuts, in the choice of the
+next pair and in the step to the next diagonal (A(i) is 0 for an on-grid
+pair outside the cuts, and next is also cleared at every position of
+diagonal s+1 outside the cuts).
+
+The probe of a horizontal visit is taken from its level's state before the
+visit, with d = (lo + hi + 1) >> 1:
+
+=========  =============  =====================  ==========================
+phase      probe pair     over the level radius  not over
+=========  =============  =====================  ==========================
+D          (d, d)         hi = d - 1, m_D = d    lo = d
+I          (d, 0)         hi = d - 1, m_I = d    lo = d
+Q          (0, d)         hi = d - 1, m_Q = d    lo = d
+done       none
+=========  =============  =====================  ==========================
+
+After the update, while lo = hi the phase moves on: from D it keeps t = lo
+and goes to I with lo = t and hi = L-1; from I it goes to Q with lo = t and
+hi = L-1; from Q it goes to done. These moves chain within one update, so a
+level with t = L-1 goes from D to done at once.
+
+The probe's metric is formed like a visited pair's, Tc = T + d(Re b - c xI)
++ d(Im b - c xQ) with the levels of its ranks in the zig-zag orders of the
+level. It is compared, with "over" meaning strictly greater, with the level
+radius of the visit, the same value the visited pair is compared with,
+before the leaf update of that visit. The candidate radius plays no part,
+and a probe never counts against the budget.
+
+Within one visit the order is: the visited pair is chosen, the visited pair
+and the probe are compared, the visited pair's alive bit clears if it is
+over the level radius, the probe's update (bounds, phase and cut) is made,
+and then the visit descends, completes a leaf or moves on. The next pair of
+the level is chosen from the state after both updates.
+
+A probe removes only pairs over the level radius, and the level radius does
+not rise while the level stays entered, so with an unbounded budget the
+result is the same with and without ``lookahead`` and no vector makes more
+visits with it. With a bounded budget the results can differ.
 
 Leaf update
 ~~~~~~~~~~~

@@ -75,11 +75,12 @@
 #define JSD_D0_OUT_HARD        (1u << 8)
 #define JSD_D0_SIGMA_PER_SC    (1u << 9)
 #define JSD_D0_IRQ             (1u << 10)
+#define JSD_D0_LOOKAHEAD       (1u << 11)
 #define JSD_D0_CLIP_SHIFT      16
 #define JSD_D0_CLIP_MASK       (0x7Fu << JSD_D0_CLIP_SHIFT)
 #define JSD_D0_LLR_SHIFT_SHIFT 24
 #define JSD_D0_LLR_SHIFT_MASK  (0x3Fu << JSD_D0_LLR_SHIFT_SHIFT)
-#define JSD_D0_RESERVED        0xC080F800u
+#define JSD_D0_RESERVED        0xC080F000u
 
 /* word 1 */
 #define JSD_D1_BUDGET_SHIFT    0

@@ -13,7 +13,7 @@ QAM_CODE = {order: code for code, order in QAM_ORDER.items()}
 
 # reserved bits of every descriptor word
 RESERVED_MASK = [
-    0xC080_F800,  # [31:30], [23], [15:11]
+    0xC080_F000,  # [31:30], [23], [15:12]
     0x0000_0000,
     0xFF00_0000,
     0x0000_0000,

@@ -357,6 +357,7 @@ module jsd_csr_ring
     launch_nxt.params.llr_shift    = desc_r.llr_shift;
     launch_nxt.params.unbounded    = desc_r.budget == BUDGET_UNBOUNDED;
     launch_nxt.params.budget       = desc_r.budget[BUDGET_W-1:0];
+    launch_nxt.params.lookahead    = desc_r.lookahead;
     launch_nxt.params.sigma2inv    = desc_r.sigma2inv;
     launch_nxt.params.nsc          = desc_r.nsc;
     launch_nxt.params.reuse        = desc_r.reuse;

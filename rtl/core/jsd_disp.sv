@@ -486,6 +486,7 @@ module jsd_disp
     beat.hdr.out_hard    = head_vrec_r.vp.out_hard;
     beat.hdr.unbounded   = head_vrec_r.vp.unbounded;
     beat.hdr.budget      = head_vrec_r.vp.budget;
+    beat.hdr.lookahead   = head_vrec_r.vp.lookahead;
     beat.hdr.perm        = head_r_r.perm;
     beat.hdr.tag         = head_tag_r;
     beat.hdr.job         = head_vrec_r.job;

@@ -89,6 +89,7 @@ module jsd_dma_ypack
     out_nxt.vp.llr_shift = i_job.params.llr_shift;
     out_nxt.vp.unbounded = i_job.params.unbounded;
     out_nxt.vp.budget    = i_job.params.budget;
+    out_nxt.vp.lookahead = i_job.params.lookahead;
     out_nxt.nr           = i_job.params.nr;
     out_nxt.sigma2inv    = i_job.params.sigma2inv;
     if (emit_rec) begin

@@ -277,6 +277,7 @@ module jsd_sif_in
     yout_nxt.vp.llr_shift = i_job.params.llr_shift;
     yout_nxt.vp.unbounded = i_job.params.unbounded;
     yout_nxt.vp.budget    = i_job.params.budget;
+    yout_nxt.vp.lookahead = i_job.params.lookahead;
     yout_nxt.nr           = i_job.params.nr;
     yout_nxt.sigma2inv    = i_job.params.sigma2inv;
     if (y_push) begin

@@ -134,7 +134,8 @@ package jsd_pkg;
     logic [5:0]  llr_shift;
     logic        rsvd0b;
     logic [6:0]  clip;
-    logic [4:0]  rsvd0a;
+    logic [3:0]  rsvd0a;
+    logic        lookahead;
     logic        irq;
     logic        sigma_mode;
     logic        out_mode;
@@ -154,6 +155,7 @@ package jsd_pkg;
     logic [SHIFT_W-1:0]            llr_shift;
     logic                          unbounded;
     logic [BUDGET_W-1:0]           budget;
+    logic                          lookahead;  // bisecting probe in horizontal search
     logic [SIGMA_W-1:0]            sigma2inv;
     logic [NSC_W-1:0]              nsc;
     logic [REUSE_W-1:0]            reuse;
@@ -257,6 +259,7 @@ package jsd_pkg;
     logic [SHIFT_W-1:0]           llr_shift;
     logic                         unbounded;
     logic [BUDGET_W-1:0]          budget;
+    logic                         lookahead;
   } jsd_vparams_t;
 
   // Y RECORD, MOVER TO QHY
@@ -307,6 +310,7 @@ package jsd_pkg;
     logic                           out_hard;
     logic                           unbounded;
     logic [BUDGET_W-1:0]            budget;
+    logic                           lookahead;
     logic [NT_MAX-1:0][LEVEL_W-1:0] perm;
     logic [ROB_W-1:0]               tag;
     logic [JOB_W-1:0]               job;

@@ -309,7 +309,7 @@ module jsd_csr_tb
     d[5] = 32'h0;
     write_desc(7, d);
     d = good_desc(2, 2, 1, 8, 1, 1'b0);
-    d[0] |= 32'h0000_0800;  // reserved bit
+    d[0] |= 32'h0000_1000;  // reserved bit
     write_desc(8, d);
     d = good_desc(2, 2, 1, 8, 1, 1'b0);
     d[6] = 32'h8020_0004;  // misaligned output
