@@ -49,6 +49,7 @@ class Descriptor:
     out_mode: int = 0
     sigma_mode: int = 0
     irq: int = 0
+    lookahead: int = 0
     clip: int = 127
     llr_shift: int = 0
     budget: int | None = None
@@ -108,7 +109,7 @@ class Descriptor:
         qam = list(self.qam) + [0] * (8 - len(self.qam))
         words = [0] * 8
         words[0] = ((self.nt & 0xF) | (self.nr & 0xF) << 4 | (self.out_mode & 1) << 8
-                    | (self.sigma_mode & 1) << 9 | (self.irq & 1) << 10
+                    | (self.sigma_mode & 1) << 9 | (self.irq & 1) << 10 | (self.lookahead & 1) << 11
                     | (self.clip & 0x7F) << 16 | (self.llr_shift & 0x3F) << 24)
         words[1] = (budget & 0xFFFF) | (self.sigma2inv & 0xFFFF) << 16
         words[2] = (self.nsc & 0xFFFF) | (self.reuse & 0xFF) << 16
@@ -131,7 +132,7 @@ class Descriptor:
         reuse=4 h=0x80000000 y=0x80100000 o=0x80200000 irq=1``. ``qam`` takes
         one order for every stream or a comma list in stream order,
         ``budget=inf`` is unbounded and ``sigma2inv=per_sc`` selects the
-        per-subcarrier noise mode.
+        per-subcarrier noise mode. ``lookahead=1`` sets the look-ahead bit.
         """
         desc = cls()
         qam_text = None
@@ -165,6 +166,8 @@ class Descriptor:
                 desc.reuse = int(value, 0)
             elif key == "irq":
                 desc.irq = int(value, 0)
+            elif key == "lookahead":
+                desc.lookahead = {"0": 0, "1": 1}[value]
             elif key in ("h", "h_addr"):
                 desc.h_addr = int(value, 0)
             elif key in ("y", "y_addr"):
@@ -192,6 +195,7 @@ def decode_descriptor(words):
         out_mode=(words[0] >> 8) & 1,
         sigma_mode=(words[0] >> 9) & 1,
         irq=(words[0] >> 10) & 1,
+        lookahead=(words[0] >> 11) & 1,
         clip=(words[0] >> 16) & 0x7F,
         llr_shift=(words[0] >> 24) & 0x3F,
         budget=None if budget == BUDGET_UNBOUNDED else budget,

@@ -184,7 +184,8 @@ def run_job(words, read_mem, build="mm", kill=None):
             qam_per_level = [stream_qam[stream] for stream in qr.perm]
             ybar = q_h_y(qr.QH, y, qr.exponent)
             C = clip_metric(desc.clip, desc.llr_shift, qr.exponent, sigma)
-            result = search(qr.R, ybar, qam_per_level, desc.budget, desc.hard, C, qr.perm)
+            result = search(qr.R, ybar, qam_per_level, desc.budget, desc.hard, C, qr.perm,
+                            lookahead=bool(desc.lookahead))
             record = vector_record(result, qr.perm, stream_qam, desc.hard, qr.exponent,
                                    desc.clip, desc.llr_shift, sigma)
             out += record

@@ -39,8 +39,17 @@ def zigzag(a, c, count):
 
 # ONE LEVEL OF THE TREE
 
+PHASE_D, PHASE_I, PHASE_Q, PHASE_DONE = "D", "I", "Q", "done"
+NEXT_PHASE = {PHASE_D: PHASE_I, PHASE_I: PHASE_Q, PHASE_Q: PHASE_DONE}
+
+
 class LevelState:
-    """Enumeration state of one level: zig-zag orders and the staircase."""
+    """Enumeration state of one entry of a level.
+
+    Besides the zig-zag orders and the staircase it holds the look-ahead
+    state, which an entry resets with the staircase: the probe phase, the
+    bisection bounds lo and hi, the phase-D result t and the three cuts.
+    """
 
     def __init__(self, code, b, c, parent_metric):
         self.code = code
@@ -54,9 +63,23 @@ class LevelState:
         self.alive = [rank == 0 for rank in range(self.count)]
         self.cursor = 0
         self.exhausted = False
+        self.visited = False
+
+        # look-ahead
+        self.phase = PHASE_D
+        self.low = 0
+        self.high = self.count - 1
+        self.diagonal_result = None
+        self.cut_d = self.count
+        self.cut_i = self.count
+        self.cut_q = self.count
 
     def on_grid(self, diagonal, rank_i):
         return 0 <= rank_i < self.count and 0 <= diagonal - rank_i < self.count
+
+    def inside(self, rank_i, rank_q):
+        return (rank_i < self.cut_i and rank_q < self.cut_q
+                and (rank_i < self.cut_d or rank_q < self.cut_d))
 
     def next_pair(self):
         while not self.exhausted:
@@ -64,6 +87,9 @@ class LevelState:
             for rank_q in range(self.cursor, last_q + 1):
                 rank_i = self.diagonal - rank_q
                 if rank_i < self.count and self.alive[rank_i]:
+                    # the cuts reach the mask when they are made, so the
+                    # mask alone must never offer a pair outside them
+                    assert self.inside(rank_i, rank_q), "selected pair outside the cuts"
                     self.cursor = rank_q + 1
                     return rank_i, rank_q
             self.next_diagonal()
@@ -76,10 +102,13 @@ class LevelState:
             return
 
         def alive_or_off(rank_i):
-            return self.alive[rank_i] if self.on_grid(diagonal, rank_i) else True
+            if not self.on_grid(diagonal, rank_i):
+                return True
+            return self.alive[rank_i] and self.inside(rank_i, diagonal - rank_i)
 
         following = [alive_or_off(rank_i) and alive_or_off(rank_i - 1)
                      and self.on_grid(diagonal + 1, rank_i)
+                     and self.inside(rank_i, diagonal + 1 - rank_i)
                      for rank_i in range(self.count)]
         if not any(following):
             self.exhausted = True
@@ -101,6 +130,44 @@ class LevelState:
                           residual_cost(self.b[0] - self.c * x_i),
                           residual_cost(self.b[1] - self.c * x_q))
 
+    # LOOK-AHEAD
+
+    def probe_pair(self):
+        """Probe of a horizontal visit from the state before it, or None."""
+        if self.phase == PHASE_DONE:
+            return None
+        middle = (self.low + self.high + 1) >> 1
+        return {PHASE_D: (middle, middle), PHASE_I: (middle, 0), PHASE_Q: (0, middle)}[self.phase]
+
+    def probe_update(self, over):
+        middle = (self.low + self.high + 1) >> 1
+        assert self.low < middle <= self.high
+        if over:
+            self.high = middle - 1
+            cuts = (self.cut_d, self.cut_i, self.cut_q)
+            if self.phase == PHASE_D:
+                self.cut_d = middle
+            elif self.phase == PHASE_I:
+                self.cut_i = middle
+            else:
+                self.cut_q = middle
+            assert all(new <= old for new, old in zip((self.cut_d, self.cut_i, self.cut_q), cuts)), \
+                "a cut rose within one entry"
+            # the current diagonal loses its pairs outside the new cut at once
+            for rank_i in range(self.count):
+                rank_q = self.diagonal - rank_i
+                if self.on_grid(self.diagonal, rank_i) and not self.inside(rank_i, rank_q):
+                    self.alive[rank_i] = False
+        else:
+            self.low = middle
+
+        while self.phase != PHASE_DONE and self.low == self.high:
+            if self.phase == PHASE_D:
+                self.diagonal_result = self.low
+            self.phase = NEXT_PHASE[self.phase]
+            self.low = self.diagonal_result
+            self.high = self.count - 1
+
 
 # SEARCH
 
@@ -111,6 +178,11 @@ class Visit(NamedTuple):
     levels: tuple
     metric: int
     outcome: str  # removed, skipped, descend or leaf
+    probe_phase: str | None = None  # D, I or Q; None without a probe
+    probe: tuple | None = None  # (rank_i, rank_q)
+    probe_levels: tuple | None = None
+    probe_metric: int | None = None
+    probe_over: bool | None = None
 
 
 class SearchResult(NamedTuple):
@@ -120,16 +192,18 @@ class SearchResult(NamedTuple):
     visits: int
     symbols: list  # symbol index per level, level 1 first
     trace: list | None
+    probes: int = 0
 
 
-def search(R, ybar, qam_per_level, budget, hard, C, perm=None, trace=False):
+def search(R, ybar, qam_per_level, budget, hard, C, perm=None, trace=False, lookahead=False):
     """Depth-first search of one vector.
 
     R is nt x nt of (re, im) with row k-1 for level k, ybar one (re, im) per
     level, qam_per_level the QAM code of each level (level 1 first). budget
     is None for unbounded. perm (default identity) maps level k to stream
     perm[k-1] and only matters for the tie rule, which compares symbol
-    indices in stream order. With trace set, every visit is recorded.
+    indices in stream order. With trace set, every visit is recorded with
+    its probe. lookahead is the descriptor bit of the same name.
     """
     nt = len(ybar)
     perm = list(range(nt)) if perm is None else list(perm)
@@ -146,6 +220,7 @@ def search(R, ybar, qam_per_level, budget, hard, C, perm=None, trace=False):
     path_symbols = [None] * nt
     states = [None] * nt
     visits = 0
+    probes = 0
     record = [] if trace else None
 
     def enter(k, parent_metric):
@@ -225,22 +300,41 @@ def search(R, ybar, qam_per_level, budget, hard, C, perm=None, trace=False):
         else:
             level_radius, candidate_radius = radii(k, symbol)
 
+
+        # probe of a horizontal visit, compared with the same level radius
+        probe = probe_phase = probe_levels = probe_metric = probe_over = None
+        if lookahead and state.visited:
+            probe = state.probe_pair()
+        state.visited = True
+        if probe is not None:
+            probes += 1
+            probe_phase = state.phase
+            probe_levels = state.levels(*probe)
+            probe_metric = state.metric(probe_levels)
+            probe_over = probe_metric > level_radius
+
         if metric > level_radius:
             state.remove(pair[0])
             outcome = "removed"
         elif metric > candidate_radius:
             outcome = "skipped"
         elif k > 1:
-            path_levels[k - 1] = levels
-            path_symbols[k - 1] = symbol
             outcome = "descend"
         else:
+            outcome = "leaf"
+        if probe is not None:
+            state.probe_update(probe_over)
+
+        if outcome == "descend":
+            path_levels[k - 1] = levels
+            path_symbols[k - 1] = symbol
+        elif outcome == "leaf":
             path_levels[0] = levels
             path_symbols[0] = symbol
             leaf(metric, path_levels, path_symbols)
-            outcome = "leaf"
         if record is not None:
-            record.append(Visit(k, pair[0], pair[1], levels, metric, outcome))
+            record.append(Visit(k, pair[0], pair[1], levels, metric, outcome, probe_phase, probe,
+                                probe_levels, probe_metric, probe_over))
         if outcome == "descend":
             k -= 1
             enter(k, metric)
@@ -249,4 +343,4 @@ def search(R, ybar, qam_per_level, budget, hard, C, perm=None, trace=False):
     lam_out = None
     if lam_bar is not None:
         lam_out = [list(reversed(per_level)) for per_level in lam_bar]
-    return SearchResult(ml_levels, lam_ml, lam_out, visits, ml_symbols, record)
+    return SearchResult(ml_levels, lam_ml, lam_out, visits, ml_symbols, record, probes)

@@ -149,7 +149,7 @@ def test_descriptor():
         "y misaligned": variant(y_addr=0x2008),
         "o misaligned": variant(o_addr=0x3001),
     }
-    for index, mask in enumerate([0xC080_F800, 0, 0xFF00_0000, 0, 0, 0, 0, 0xFF00_0000]):
+    for index, mask in enumerate([0xC080_F000, 0, 0xFF00_0000, 0, 0, 0, 0, 0xFF00_0000]):
         bit = 1
         while mask:
             if mask & bit:
