@@ -140,6 +140,7 @@ class LevelState:
         return {PHASE_D: (middle, middle), PHASE_I: (middle, 0), PHASE_Q: (0, middle)}[self.phase]
 
     def probe_update(self, over):
+        assert self.phase != PHASE_DONE
         middle = (self.low + self.high + 1) >> 1
         assert self.low < middle <= self.high
         if over:
@@ -165,8 +166,9 @@ class LevelState:
             if self.phase == PHASE_D:
                 self.diagonal_result = self.low
             self.phase = NEXT_PHASE[self.phase]
-            self.low = self.diagonal_result
-            self.high = self.count - 1
+            if self.phase != PHASE_DONE:
+                self.low = self.diagonal_result
+                self.high = self.count - 1
 
 
 # SEARCH

@@ -12,6 +12,13 @@ import numpy as np
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 from jsd_exhaustive import counter_metrics, fixed_point_exhaustive, metric_of  # noqa: E402
+from jsd_search import LevelState  # noqa: E402
+from jsd_stimulus import (channel_amplitude, llr_scaling, noise_power, random_levels,  # noqa: E402
+                          symbols_of)
+from jsd_stimulus import random_channel as stimulus_channel  # noqa: E402
+from jsd_stimulus import received as stimulus_received  # noqa: E402
+from lookahead_cases import (L3_PROBES, entries, find_l2, l1_shown, l2_shown, l3_shown,  # noqa: E402
+                             matches_exhaustive, probes_of, run)
 from jsd_model import (METRIC_MAX, STAT_BAD_DESC, STAT_DONE, STAT_SINGULAR, STAT_ABORTED,  # noqa: E402
                        IRQ_DONE, IRQ_ERROR, IRQ_SINGULAR, Descriptor, QrBoundError, bad_reasons,
                        clip_metric, decode_descriptor, gray, hard_record, is_bad, llr_record,
@@ -119,6 +126,13 @@ def test_descriptor():
     check(mixed.out_record_bytes == 20, "hard record size")
     mixed.nt = 3
     check(mixed.out_record_bytes == 12, "hard record size, odd nt")
+
+    probing = Descriptor.from_text(text + " lookahead=1")
+    words = probing.to_words()
+    check(words[0] == 0x000C_0C44 and not is_bad(words), "lookahead in word 0 bit 11")
+    check(decode_descriptor(words).lookahead == 1 and decode_descriptor(desc.to_words()).lookahead == 0,
+          "lookahead decode")
+    check(Descriptor.from_text(text + " lookahead=0").to_words() == desc.to_words(), "lookahead=0")
 
     # one case per rule
     base = Descriptor.from_text("job nt=2 nr=3 qam=16 out=llr budget=8 clip=10 nsc=10 reuse=3 "
@@ -476,6 +490,179 @@ def test_large(seed=21, count=24):
                               f"large {trial} counter-hypothesis from a visited leaf")
 
 
+# LOOK-AHEAD
+
+# Found by lookahead_cases.py --seed 1 --tries 3000
+L1_CASE = dict(R=[[(2688, 0)]], ybar=[(-10683, 3842)], codes=[2], perm=[0], hard=False, C=1091)
+L2_CASE = dict(R=[[(11302, 0), (-4660, 10770), (5753, 10841)], [(0, 0), (7018, 0), (7361, 9470)],
+                  [(0, 0), (0, 0), (10134, 0)]],
+               ybar=[(-111536, -95932), (-30553, -56639), (31721, -51994)], codes=[3, 3, 3],
+               perm=[2, 0, 1], hard=True, C=METRIC_MAX)
+L3_CASE = dict(R=[[(285, 0)]], ybar=[(1189, -57843)], codes=[3], perm=[0], hard=False, C=1840)
+
+
+def same_result(first, second):
+    return (first.x_levels, first.lam_ml, first.lam_bar) == (second.x_levels, second.lam_ml, second.lam_bar)
+
+
+def test_probe_order():
+    # 64-QAM: D ends at t = 1, I finds every probe within, Q starts again from t
+    state = LevelState(3, (0, 0), 100, 0)
+    probes = []
+    for over in (True, True, False, False, False, False, True, True):
+        probes.append((state.phase, state.probe_pair()))
+        state.probe_update(over)
+    check(probes == [("D", (4, 4)), ("D", (2, 2)), ("D", (1, 1)), ("I", (4, 0)), ("I", (6, 0)),
+                     ("I", (7, 0)), ("Q", (0, 4)), ("Q", (0, 2))],
+          f"bisection order {probes}")
+    check(state.phase == "done" and state.probe_pair() is None
+          and (state.cut_d, state.cut_i, state.cut_q) == (2, 8, 2), "bisection cuts")
+
+    # t = L-1 moves from D to done in one update
+    state = LevelState(2, (0, 0), 100, 0)
+    state.probe_update(False)
+    check(state.phase == "D" and state.probe_pair() == (3, 3), "16-QAM second probe")
+    state.probe_update(False)
+    check(state.phase == "done" and state.cut_d == 4, "t = L-1 ends the probes")
+
+    # 4-QAM: one probe per phase
+    state = LevelState(1, (0, 0), 100, 0)
+    seen = []
+    while state.probe_pair() is not None:
+        seen.append(state.probe_pair())
+        state.probe_update(True)
+    check(seen == [(1, 1), (1, 0), (0, 1)] and (state.cut_d, state.cut_i, state.cut_q) == (1, 1, 1),
+          f"4-QAM probes {seen}")
+
+
+def test_cut_assertion():
+    # a cut applied to the mask keeps the assertion quiet
+    state = LevelState(2, (0, 0), 100, 0)
+    state.diagonal, state.alive, state.cursor = 2, [True, True, True, False], 0
+    state.high = 2
+    state.probe_update(True)
+    check(state.cut_d == 1 and state.alive == [True, False, True, False], "cut clears the diagonal")
+    check(state.next_pair() == (2, 0) and state.next_pair() == (0, 2), "pairs around the cut")
+
+    # a pair left alive outside the cuts must trip it
+    state = LevelState(2, (0, 0), 100, 0)
+    state.diagonal, state.alive, state.cursor, state.cut_d = 2, [False, True, False, False], 0, 1
+    try:
+        state.next_pair()
+        tripped = False
+    except AssertionError:
+        tripped = True
+    check(__debug__ and tripped, "pair outside the cuts not caught")
+
+
+def test_lookahead_l1():
+    # (0,1), the last pair of diagonal 1, probes (1,1) over; diagonal 2 goes on without it
+    check(l1_shown(L1_CASE) is not None, "L1 case shape")
+    on, off = run(L1_CASE, True), run(L1_CASE, False)
+    pairs_on = [(visit.rank_i, visit.rank_q) for visit in on.trace]
+    pairs_off = [(visit.rank_i, visit.rank_q) for visit in off.trace]
+    check([(visit.probe, visit.probe_over) for visit in on.trace[:3]]
+          == [(None, None), ((2, 2), True), ((1, 1), True)], "L1 probes")
+    check((1, 1) in pairs_off and pairs_on == [pair for pair in pairs_off if pair != (1, 1)],
+          f"L1 visits {pairs_on} against {pairs_off}")
+    check(on.visits == off.visits - 1 and same_result(on, off), "L1 visit count")
+    check(matches_exhaustive(L1_CASE, on), "L1 exhaustive")
+
+
+def test_lookahead_l2():
+    # level entered twice; an earlier entry's cut covers the ML pair of a later one
+    shown = l2_shown(L2_CASE)
+    check(shown is not None and shown[1] < shown[2], f"L2 case shape {shown}")
+    on, off = run(L2_CASE, True), run(L2_CASE, False)
+    check(matches_exhaustive(L2_CASE, on) and same_result(on, off) and on.visits <= off.visits,
+          "L2 result against the exhaustive search")
+    check(find_l2(random.Random(1), 3000) == L2_CASE, "L2 generator reproduces the case")
+
+
+def test_lookahead_l3():
+    # phase Q starts from lo = t = 1, so (0,4) follows (7,0)
+    probes = l3_shown(L3_CASE)
+    check(probes is not None and probes[len(L3_PROBES)][0] == (0, 4), f"L3 probes {probes}")
+    groups, _ = entries(run(L3_CASE, True).trace, 1)
+    phases = [visit.probe_phase for visit in groups[0][1] if visit.probe is not None]
+    check(phases[:7] == ["D"] * 3 + ["I"] * 3 + ["Q"], f"L3 phases {phases}")
+
+
+def lookahead_pair(trial, R, ybar, per_level, perm, hard, C, budget=None):
+    on = search(R, ybar, per_level, budget, hard, C, perm, trace=True, lookahead=True)
+    off = search(R, ybar, per_level, budget, hard, C, perm)
+    if budget is None:
+        check(same_result(on, off), f"lookahead {trial} result, hard={hard}")
+        check(on.visits <= off.visits, f"lookahead {trial} visits {on.visits} > {off.visits}")
+    else:
+        check(on.visits <= budget and len(on.trace) == on.visits, f"lookahead {trial} budget")
+    check(on.probes == sum(visit.probe is not None for visit in on.trace), f"lookahead {trial} probes")
+    groups, _ = entries(on.trace, len(ybar))
+    check(all(visits[0].probe is None for _, visits in groups if visits),
+          f"lookahead {trial} first visit probe")
+    return on, off
+
+
+def test_lookahead_workloads(seed=17):
+    # both workloads over 0 to 12 dB, soft with the clip of the LLR figure and hard
+    rng = random.Random(seed)
+    differ = 0
+    for nt, code in ((4, 2), (3, 3)):
+        codes = [code] * nt
+        for snr in (0, 4, 8, 12):
+            H = stimulus_channel(rng, nt, nt, channel_amplitude(codes))
+            n0 = noise_power(H, codes, snr)
+            y = stimulus_received(rng, H, symbols_of(random_levels(rng, codes), codes), n0)
+            qr = sorted_qr(H)
+            ybar = q_h_y(qr.QH, y, qr.exponent)
+            per_level = [codes[stream] for stream in qr.perm]
+            sigma, shift = llr_scaling(n0)
+            C = clip_metric(127, shift, qr.exponent, sigma)
+            case = dict(R=qr.R, ybar=ybar, codes=per_level, perm=qr.perm, C=C)
+            for hard in (True, False):
+                trial = f"{nt}x{nt} {1 << 2 * code}-QAM {snr} dB"
+                on, _ = lookahead_pair(trial, qr.R, ybar, per_level, qr.perm, hard, C)
+                check(matches_exhaustive(dict(case, hard=hard), on), f"lookahead {trial} exhaustive")
+                on, off = lookahead_pair(trial, qr.R, ybar, per_level, qr.perm, hard, C, 32)
+                differ += not same_result(on, off)
+    return differ
+
+
+def test_lookahead_sweep(seed=19, count=96):
+    # Nt 1 to 8, every order alone and mixed, hard and soft; SNR rises with the
+    # order so that unbounded searches stay short
+    rng = random.Random(seed)
+    differ = 0
+    for trial in range(count):
+        nt = trial % 8 + 1
+        if trial % 3:
+            codes = [trial // 8 % 6 + 1] * nt
+        else:
+            codes = [rng.randint(1, 6) for _ in range(nt)]
+        H = stimulus_channel(rng, nt, nt, channel_amplitude(codes))
+        n0 = noise_power(H, codes, 12 + 6 * max(codes) + rng.choice([0, 3]))
+        y = stimulus_received(rng, H, symbols_of(random_levels(rng, codes), codes), n0)
+        qr = sorted_qr(H)
+        ybar = q_h_y(qr.QH, y, qr.exponent)
+        per_level = [codes[stream] for stream in qr.perm]
+        sigma, shift = llr_scaling(n0)
+        C = clip_metric(rng.choice([4, 16]), shift, qr.exponent, sigma)
+        points = 1 << sum(2 * code for code in codes)
+        for hard in (True, False):
+            on, _ = lookahead_pair(trial, qr.R, ybar, per_level, qr.perm, hard, C)
+            if points <= 1 << 14:
+                case = dict(R=qr.R, ybar=ybar, codes=per_level, perm=qr.perm, hard=hard, C=C)
+                check(matches_exhaustive(case, on), f"lookahead sweep {trial} exhaustive")
+
+            # bounded: the bit acts, and the result stays a consistent one
+            budget = rng.randint(nt, 4 * nt + 8)
+            on, off = lookahead_pair(trial, qr.R, ybar, per_level, qr.perm, hard, C, budget)
+            check(on.lam_ml == direct_metric(qr.R, ybar, per_level, on.x_levels),
+                  f"lookahead sweep {trial} bounded ML metric")
+            differ += not same_result(on, off)
+    return differ
+
+
 # JOBS
 
 def test_jobs(seed=5):
@@ -489,7 +676,7 @@ def test_jobs(seed=5):
         desc = Descriptor(nt=nt, nr=nr, out_mode=rng.randint(0, 1), sigma_mode=rng.randint(0, 1),
                           irq=rng.randint(0, 1), clip=rng.randint(1, 127), llr_shift=rng.randint(0, 8),
                           budget=rng.choice([None, nt, 4 * nt, 1024]), sigma2inv=rng.randint(0, 65535),
-                          nsc=nsc, reuse=reuse, qam=codes,
+                          nsc=nsc, reuse=reuse, qam=codes, lookahead=trial % 2,
                           h_addr=0x10_0000_0000, y_addr=0x20_0000_0010, o_addr=0x30_0000_0020)
         groups = -(-nsc // reuse)
         amplitude = rng.choice([300, 3000])
@@ -511,6 +698,10 @@ def test_jobs(seed=5):
             check(vector.sigma2inv == sigma, f"job {trial} sigma source")
             ybar = q_h_y(qr.QH, ys[sc], qr.exponent)
             check(vector.ybar == ybar, f"job {trial} ybar")
+            direct = search(qr.R, ybar, vector.qam_per_level, desc.budget, desc.hard, vector.clip_metric,
+                            qr.perm, lookahead=bool(desc.lookahead))
+            check(vector.result == direct and (desc.lookahead or direct.probes == 0),
+                  f"job {trial} search with lookahead={desc.lookahead}")
             start = sc * desc.out_record_bytes
             record = job.out_bytes[start:start + desc.out_record_bytes]
             if desc.hard:
@@ -736,11 +927,19 @@ def main():
     test_budget()
     searches = test_sweep()
     test_large()
+    test_probe_order()
+    test_cut_assertion()
+    test_lookahead_l1()
+    test_lookahead_l2()
+    test_lookahead_l3()
+    differ = test_lookahead_workloads() + test_lookahead_sweep()
+    check(differ > 0, "look-ahead never changed a bounded search")
     test_jobs()
     test_stream_input()
     worst, where = test_qr_residual()
     test_dumps()
     print(f"sweep searches {searches}")
+    print(f"bounded results changed by the look-ahead {differ}")
     print(f"worst QR residual {worst:.3g} ({worst * 4096:.3f} x 2^-12) at {where}")
     print(f"time {time.time() - started:.1f} s")
     if failures:
