@@ -421,3 +421,14 @@ $(FORMAL_RULES): formal_%:
 	else \
 	  tail -n 20 $(formal_log); echo "formal $(formal_file):$(formal_task): $${result:-ERROR}, $$figures"; exit 1; \
 	fi
+
+# LOOK-AHEAD FIGURES OF THE MODEL
+# Outside CI: about 14,000 vectors, each searched unbounded with the
+# look-ahead off and on, take the better part of an hour on four processes.
+LOOKAHEAD_DIR ?= $(BUILD_DIR)/lookahead
+LOOKAHEAD_VECTORS ?= 1000
+.PHONY: lookahead-figures
+lookahead-figures:
+	@mkdir -p $(LOOKAHEAD_DIR)
+	$(PYTHON) -B dv/model/lookahead_figures.py --seed $(SEED) --vectors $(LOOKAHEAD_VECTORS) \
+	  --jobs $(JOBS) --out $(LOOKAHEAD_DIR)/lookahead_figures.txt

@@ -127,20 +127,28 @@ def float_maxlog(H, y, qam_per_stream, units):
     bit b-1 first) of min over bit 1 minus min over bit 0, times units, so
     a positive value favours bit 0.
     """
+    return float_maxlog_many(H, [y], qam_per_stream, units)[0]
+
+
+def float_maxlog_many(H, ys, qam_per_stream, units):
+    """float_maxlog for several vectors of one channel, sharing the lattice."""
     H = np.array([[complex(*element) if not isinstance(element, complex) else element
                    for element in row] for row in H])
-    y = np.array([complex(*sample) if not isinstance(sample, complex) else sample
-                  for sample in y])
     lattice, counts = _enumerate(qam_per_stream)
     nt = len(qam_per_stream)
     x = np.stack([(2 * lattice.p_i[s] - (counts[s] - 1)) + 1j * (2 * lattice.p_q[s] - (counts[s] - 1))
                   for s in range(nt)])
-    residual = y[:, None] - H @ x
-    distance = np.sum(residual.real ** 2 + residual.imag ** 2, axis=0)
-    llrs = []
+    products = H @ x
+    ones = []
     for s in range(nt):
-        bits = BITS_OF_CODE[qam_per_stream[s]]
-        for n in range(bits - 1, -1, -1):
-            one = ((lattice.index[s] >> n) & 1) == 1
-            llrs.append((distance[one].min() - distance[~one].min()) * units)
-    return llrs
+        for n in range(BITS_OF_CODE[qam_per_stream[s]] - 1, -1, -1):
+            ones.append(((lattice.index[s] >> n) & 1) == 1)
+
+    result = []
+    for y in ys:
+        y = np.array([complex(*sample) if not isinstance(sample, complex) else sample
+                      for sample in y])
+        residual = y[:, None] - products
+        distance = np.sum(residual.real ** 2 + residual.imag ** 2, axis=0)
+        result.append([(distance[one].min() - distance[~one].min()) * units for one in ones])
+    return result

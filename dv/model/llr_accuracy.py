@@ -6,7 +6,7 @@ import sys
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
-from jsd_exhaustive import float_maxlog  # noqa: E402
+from jsd_exhaustive import float_maxlog_many  # noqa: E402
 from jsd_model import Descriptor, run_job, sample_word  # noqa: E402
 from jsd_stimulus import (channel_amplitude, llr_scaling, noise_power, random_channel,  # noqa: E402
                           random_levels, received, symbols_of)
@@ -20,13 +20,15 @@ def signed(byte):
     return byte - 256 if byte & 0x80 else byte
 
 
-def measure(rng, nt, code, snr_db, vectors, lsb, misses):
+def make_job(rng, nt, code, snr_db, vectors, lsb, budget=None, lookahead=0):
+    """One channel and its vectors as a job image; returns the job's pieces."""
     codes = [code] * nt
     H = random_channel(rng, nt, nt, channel_amplitude(codes))
     n0 = noise_power(H, codes, snr_db)
     sigma, shift = llr_scaling(n0, lsb)
-    desc = Descriptor(nt=nt, nr=nt, clip=CLIP, llr_shift=shift, budget=None, sigma2inv=sigma,
-                      nsc=vectors, reuse=vectors, qam=codes, h_addr=0, y_addr=0x10000, o_addr=0x20000)
+    desc = Descriptor(nt=nt, nr=nt, clip=CLIP, llr_shift=shift, budget=budget, sigma2inv=sigma,
+                      nsc=vectors, reuse=vectors, qam=codes, lookahead=lookahead,
+                      h_addr=0, y_addr=0x10000, o_addr=0x20000)
     image = {}
 
     def store(addr, words):
@@ -43,11 +45,13 @@ def measure(rng, nt, code, snr_db, vectors, lsb, misses):
     def read_mem(addr, nbytes):
         return b"".join(image.get(addr + offset, 0).to_bytes(4, "little") for offset in range(0, nbytes, 4))
 
-    job = run_job(desc.to_words(), read_mem)
     units = sigma * 2.0 ** -(shift + 18)
+    return desc, read_mem, H, ys, codes, units
+
+
+def score(job, references, snr_db, misses):
     compared = hits = 0
-    for vector, y in zip(job.vectors, ys):
-        reference = float_maxlog(H, y, codes, units)
+    for vector, reference in zip(job.vectors, references):
         for bit, (byte, ideal) in enumerate(zip(vector.record, reference)):
             # only unclipped LLRs count, and a hit is within 1 LSB
             value = signed(byte)
@@ -59,6 +63,13 @@ def measure(rng, nt, code, snr_db, vectors, lsb, misses):
             else:
                 misses.append((snr_db, vector.sc, bit, value, ideal))
     return compared, hits
+
+
+def measure(rng, nt, code, snr_db, vectors, lsb, misses):
+    desc, read_mem, H, ys, codes, units = make_job(rng, nt, code, snr_db, vectors, lsb)
+    job = run_job(desc.to_words(), read_mem)
+    references = float_maxlog_many(H, ys, codes, units)
+    return score(job, references, snr_db, misses)
 
 
 def main():
