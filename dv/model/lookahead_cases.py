@@ -57,9 +57,9 @@ def probes_of(visits):
     return [(visit.probe, visit.probe_over) for visit in visits if visit.probe is not None]
 
 
-# L1: A CUT MADE AT THE LAST PAIR OF A DIAGONAL
+# A CUT MADE AT THE LAST PAIR OF A DIAGONAL
 
-def l1_shown(case):
+def last_pair_shown(case):
     """Index of the entry where (0,1) probes (1,1) over in a 16-QAM level, or None."""
     result = run(case, lookahead=True)
     for index, (level, visits) in enumerate(entries(result.trace, len(case["ybar"]))[0]):
@@ -74,21 +74,21 @@ def l1_shown(case):
     return None
 
 
-def find_l1(rng, tries):
+def find_last_pair(rng, tries):
     for _ in range(tries):
         c = rng.randint(200, 3000)
         case = dict(R=[[(c, 0)]], ybar=[(rng.randint(-4 * c, 4 * c), rng.randint(-4 * c, 4 * c))],
                     codes=[2], perm=[0], hard=False, C=rng.randint(1, 4000))
-        if l1_shown(case) is not None:
+        if last_pair_shown(case) is not None:
             plain = run(case, lookahead=False)
             if (1, 1) in [(visit.rank_i, visit.rank_q) for visit in plain.trace]:
                 return case
     return None
 
 
-# L2: CUTS OF AN EARLIER ENTRY
+# CUTS OF AN EARLIER ENTRY
 
-def l2_shown(case):
+def reentry_shown(case):
     """(level, earlier entry, ML entry, ML pair ranks) where an earlier entry's cuts
     cover the pair that the ML path takes at that level, or None."""
     nt = len(case["ybar"])
@@ -111,7 +111,7 @@ def l2_shown(case):
     return None
 
 
-def find_l2(rng, tries):
+def find_reentry(rng, tries):
     codes = [3, 3, 3]
     for _ in range(tries):
         H = random_channel(rng, 3, 3, channel_amplitude(codes))
@@ -121,36 +121,36 @@ def find_l2(rng, tries):
         ybar = q_h_y(qr.QH, y, qr.exponent)
         case = dict(R=qr.R, ybar=ybar, codes=[codes[stream] for stream in qr.perm], perm=qr.perm,
                     hard=True, C=METRIC_MAX)
-        if l2_shown(case) is not None:
+        if reentry_shown(case) is not None:
             return case
     return None
 
 
-# L3: BOTH AXIS PHASES START FROM T
+# BOTH AXIS PHASES START FROM T
 
-L3_PROBES = [((4, 4), True), ((2, 2), True), ((1, 1), False), ((4, 0), False), ((6, 0), False),
+AXIS_PROBES = [((4, 4), True), ((2, 2), True), ((1, 1), False), ((4, 0), False), ((6, 0), False),
              ((7, 0), False)]
 
 
-def l3_shown(case):
-    """Probes of the first 64-QAM entry that starts with the L3 sequence, or None."""
+def axis_shown(case):
+    """Probes of the first 64-QAM entry that starts with AXIS_PROBES, or None."""
     result = run(case, lookahead=True)
     for level, visits in entries(result.trace, len(case["ybar"]))[0]:
         probes = probes_of(visits)
-        if case["codes"][level - 1] == 3 and probes[:len(L3_PROBES)] == L3_PROBES \
-                and len(probes) > len(L3_PROBES):
+        if case["codes"][level - 1] == 3 and probes[:len(AXIS_PROBES)] == AXIS_PROBES \
+                and len(probes) > len(AXIS_PROBES):
             return probes
     return None
 
 
-def find_l3(rng, tries):
+def find_axis(rng, tries):
     for _ in range(tries):
         c = rng.randint(20, 400)
         edge = 7 * c
         ybar = [(rng.randint(-edge, edge), rng.choice([-1, 1]) * rng.randint(edge, 40 * edge))]
         case = dict(R=[[(c, 0)]], ybar=ybar, codes=[3], perm=[0], hard=False,
                     C=rng.randint(1, 20000))
-        if l3_shown(case) is not None:
+        if axis_shown(case) is not None:
             return case
     return None
 
@@ -179,7 +179,8 @@ def main():
     args = parser.parse_args()
 
     missing = 0
-    for name, finder in (("L1", find_l1), ("L2", find_l2), ("L3", find_l3)):
+    for name, finder in (("LAST_PAIR_CASE", find_last_pair), ("REENTRY_CASE", find_reentry),
+                         ("AXIS_CASE", find_axis)):
         case = finder(random.Random(args.seed), args.tries)
         if case is None:
             print(f"{name}: no case in {args.tries} tries")

@@ -17,7 +17,7 @@ from jsd_stimulus import (channel_amplitude, llr_scaling, noise_power, random_le
                           symbols_of)
 from jsd_stimulus import random_channel as stimulus_channel  # noqa: E402
 from jsd_stimulus import received as stimulus_received  # noqa: E402
-from lookahead_cases import (L3_PROBES, entries, find_l2, l1_shown, l2_shown, l3_shown,  # noqa: E402
+from lookahead_cases import (AXIS_PROBES, entries, find_reentry, last_pair_shown, reentry_shown, axis_shown,  # noqa: E402
                              matches_exhaustive, probes_of, run)
 from jsd_model import (METRIC_MAX, STAT_BAD_DESC, STAT_DONE, STAT_SINGULAR, STAT_ABORTED,  # noqa: E402
                        IRQ_DONE, IRQ_ERROR, IRQ_SINGULAR, Descriptor, QrBoundError, bad_reasons,
@@ -493,12 +493,12 @@ def test_large(seed=21, count=24):
 # LOOK-AHEAD
 
 # Found by lookahead_cases.py --seed 1 --tries 3000
-L1_CASE = dict(R=[[(2688, 0)]], ybar=[(-10683, 3842)], codes=[2], perm=[0], hard=False, C=1091)
-L2_CASE = dict(R=[[(11302, 0), (-4660, 10770), (5753, 10841)], [(0, 0), (7018, 0), (7361, 9470)],
+LAST_PAIR_CASE = dict(R=[[(2688, 0)]], ybar=[(-10683, 3842)], codes=[2], perm=[0], hard=False, C=1091)
+REENTRY_CASE = dict(R=[[(11302, 0), (-4660, 10770), (5753, 10841)], [(0, 0), (7018, 0), (7361, 9470)],
                   [(0, 0), (0, 0), (10134, 0)]],
                ybar=[(-111536, -95932), (-30553, -56639), (31721, -51994)], codes=[3, 3, 3],
                perm=[2, 0, 1], hard=True, C=METRIC_MAX)
-L3_CASE = dict(R=[[(285, 0)]], ybar=[(1189, -57843)], codes=[3], perm=[0], hard=False, C=1840)
+AXIS_CASE = dict(R=[[(285, 0)]], ybar=[(1189, -57843)], codes=[3], perm=[0], hard=False, C=1840)
 
 
 def same_result(first, second):
@@ -555,37 +555,37 @@ def test_cut_assertion():
     check(__debug__ and tripped, "pair outside the cuts not caught")
 
 
-def test_lookahead_l1():
+def test_lookahead_last_pair():
     # (0,1), the last pair of diagonal 1, probes (1,1) over; diagonal 2 goes on without it
-    check(l1_shown(L1_CASE) is not None, "L1 case shape")
-    on, off = run(L1_CASE, True), run(L1_CASE, False)
+    check(last_pair_shown(LAST_PAIR_CASE) is not None, "last-pair case shape")
+    on, off = run(LAST_PAIR_CASE, True), run(LAST_PAIR_CASE, False)
     pairs_on = [(visit.rank_i, visit.rank_q) for visit in on.trace]
     pairs_off = [(visit.rank_i, visit.rank_q) for visit in off.trace]
     check([(visit.probe, visit.probe_over) for visit in on.trace[:3]]
-          == [(None, None), ((2, 2), True), ((1, 1), True)], "L1 probes")
+          == [(None, None), ((2, 2), True), ((1, 1), True)], "last-pair probes")
     check((1, 1) in pairs_off and pairs_on == [pair for pair in pairs_off if pair != (1, 1)],
-          f"L1 visits {pairs_on} against {pairs_off}")
-    check(on.visits == off.visits - 1 and same_result(on, off), "L1 visit count")
-    check(matches_exhaustive(L1_CASE, on), "L1 exhaustive")
+          f"last-pair visits {pairs_on} against {pairs_off}")
+    check(on.visits == off.visits - 1 and same_result(on, off), "last-pair visit count")
+    check(matches_exhaustive(LAST_PAIR_CASE, on), "last-pair exhaustive")
 
 
-def test_lookahead_l2():
+def test_lookahead_reentry():
     # level entered twice; an earlier entry's cut covers the ML pair of a later one
-    shown = l2_shown(L2_CASE)
-    check(shown is not None and shown[1] < shown[2], f"L2 case shape {shown}")
-    on, off = run(L2_CASE, True), run(L2_CASE, False)
-    check(matches_exhaustive(L2_CASE, on) and same_result(on, off) and on.visits <= off.visits,
-          "L2 result against the exhaustive search")
-    check(find_l2(random.Random(1), 3000) == L2_CASE, "L2 generator reproduces the case")
+    shown = reentry_shown(REENTRY_CASE)
+    check(shown is not None and shown[1] < shown[2], f"re-entry case shape {shown}")
+    on, off = run(REENTRY_CASE, True), run(REENTRY_CASE, False)
+    check(matches_exhaustive(REENTRY_CASE, on) and same_result(on, off) and on.visits <= off.visits,
+          "re-entry result against the exhaustive search")
+    check(find_reentry(random.Random(1), 3000) == REENTRY_CASE, "re-entry generator reproduces the case")
 
 
-def test_lookahead_l3():
+def test_lookahead_axis():
     # phase Q starts from lo = t = 1, so (0,4) follows (7,0)
-    probes = l3_shown(L3_CASE)
-    check(probes is not None and probes[len(L3_PROBES)][0] == (0, 4), f"L3 probes {probes}")
-    groups, _ = entries(run(L3_CASE, True).trace, 1)
+    probes = axis_shown(AXIS_CASE)
+    check(probes is not None and probes[len(AXIS_PROBES)][0] == (0, 4), f"axis probes {probes}")
+    groups, _ = entries(run(AXIS_CASE, True).trace, 1)
     phases = [visit.probe_phase for visit in groups[0][1] if visit.probe is not None]
-    check(phases[:7] == ["D"] * 3 + ["I"] * 3 + ["Q"], f"L3 phases {phases}")
+    check(phases[:7] == ["D"] * 3 + ["I"] * 3 + ["Q"], f"axis phases {phases}")
 
 
 def lookahead_pair(trial, R, ybar, per_level, perm, hard, C, budget=None):
@@ -929,9 +929,9 @@ def main():
     test_large()
     test_probe_order()
     test_cut_assertion()
-    test_lookahead_l1()
-    test_lookahead_l2()
-    test_lookahead_l3()
+    test_lookahead_last_pair()
+    test_lookahead_reentry()
+    test_lookahead_axis()
     differ = test_lookahead_workloads() + test_lookahead_sweep()
     check(differ > 0, "look-ahead never changed a bounded search")
     test_jobs()
