@@ -32,6 +32,7 @@ module jsd_eng_load
     output logic                              o_pre_unbounded_r,
     output logic [BUDGET_W-1:0]               o_pre_budget_r,
     output logic                              o_pre_hard_r,
+    output logic                              o_pre_lookahead_r,
     output logic [  NT_MAX-1:0][ LEVEL_W-1:0] o_pre_perm_r,
     output logic [  NT_MAX-1:0][   QAM_W-1:0] o_pre_code_r,
     output logic [  NT_MAX-1:0][     R_W-1:0] o_pre_diag_r,
@@ -144,6 +145,7 @@ module jsd_eng_load
   logic                              pre_unbounded_r;
   logic [BUDGET_W-1:0]               pre_budget_r;
   logic                              pre_hard_r;
+  logic                              pre_lookahead_r;
   logic [  NT_MAX-1:0][ LEVEL_W-1:0] pre_perm_r;
   logic [  NT_MAX-1:0][   QAM_W-1:0] pre_code_r;
   logic [  NT_MAX-1:0][     R_W-1:0] pre_diag_r;
@@ -159,6 +161,7 @@ module jsd_eng_load
     pre_unbounded_r <= header ? load_hdr_r.unbounded : hdr_r[i_pre_ctx].unbounded;
     pre_budget_r    <= header ? load_hdr_r.budget : hdr_r[i_pre_ctx].budget;
     pre_hard_r      <= header ? load_hdr_r.out_hard : hdr_r[i_pre_ctx].out_hard;
+    pre_lookahead_r <= header ? load_hdr_r.lookahead : hdr_r[i_pre_ctx].lookahead;
     pre_perm_r      <= header ? load_hdr_r.perm : hdr_r[i_pre_ctx].perm;
     for (int unsigned k = 0; k < NT_MAX; k++) begin
       if (loading && load_pair_r == 2'(k / 2)) begin
@@ -179,6 +182,7 @@ module jsd_eng_load
   assign o_pre_unbounded_r = pre_unbounded_r;
   assign o_pre_budget_r    = pre_budget_r;
   assign o_pre_hard_r      = pre_hard_r;
+  assign o_pre_lookahead_r = pre_lookahead_r;
   assign o_pre_perm_r      = pre_perm_r;
   assign o_pre_code_r      = pre_code_r;
   assign o_pre_diag_r      = pre_diag_r;
