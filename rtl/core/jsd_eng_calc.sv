@@ -17,6 +17,7 @@ module jsd_eng_calc
     input logic [LEVEL_W-1:0] i_s1_child,
     input logic i_s1_top,  // level nt reads ybar
     input logic [1:0][2*DIGITS-1:0] i_s1_digits,  // [1] in-phase, signs over magnitudes 3
+    input logic [1:0][2*DIGITS-1:0] i_s1_probe_digits,  // of the probe pair
     input logic [NT_MAX-1:0][R_W-1:0] i_s1_diag,  // per level
     input logic [NT_MAX-1:0][METRIC_W-1:0] i_s1_shift,  // c L per level
 
@@ -34,6 +35,7 @@ module jsd_eng_calc
 
     // S4
     output logic [1:0][COST_W-1:0] o_s4_cost,
+    output logic [1:0][COST_W-1:0] o_s4_probe_cost,
     output logic [1:0][WIDE_W-1:0] o_s3_child_u  // child b + c (L-1), [1] real
 );
 
@@ -239,6 +241,72 @@ module jsd_eng_calc
     return full_add(d[0], d[1], ops[8]);
   endfunction
 
+  // The residual of one dimension three times, as e, e + 8 and 8 - e, so
+  // that |e| + 8 needs no second add. The sign of e picks one in S3.
+  typedef struct packed {
+    logic  neg;    // e below 0
+    wide_t plus;   // e + 8
+    wide_t minus;  // 8 - e
+  } residuals_t;
+
+  function automatic residuals_t residuals(
+      wide_t b, logic [R_W-1:0] diag, logic [R_W-1:0] minus_diag, logic [DIGITS-1:0] flip,
+      logic [DIGITS-1:0] flip3, logic [DIGITS-1:0] three, sections_t minus_neg,
+      sections_t minus_neg3, sections_t minus_three);
+    residuals_t out;
+    sections_t  plus_neg;
+    sections_t  plus_neg3;
+    sections_t  plus_three;
+    wide_t      residual;
+    plus_neg = {SECTIONS{flip}};
+    plus_neg3 = {SECTIONS{flip3}};
+    plus_three = {SECTIONS{three}};
+    residual = select_add(
+        reduce_residual(
+            {
+              b,
+              wide_t'(0),
+              product_ones(plus_neg[0], plus_neg3[0], plus_three[0]),
+              product_terms($signed(diag), plus_neg, plus_neg3, plus_three)
+            },
+            1'b0)
+    );
+    out.plus = select_add(
+        reduce_residual(
+            {
+              b,
+              wide_t'(8),
+              product_ones(plus_neg[0], plus_neg3[0], plus_three[0]),
+              product_terms($signed(diag), plus_neg, plus_neg3, plus_three)
+            },
+            1'b0)
+    );
+    // 8 - b as 8 + ~b + 1
+    out.minus = select_add(
+        reduce_residual(
+            {
+              ~b,
+              wide_t'(8),
+              product_ones(minus_neg[0], minus_neg3[0], minus_three[0]),
+              product_terms($signed(minus_diag), minus_neg, minus_neg3, minus_three)
+            },
+            1'b1)
+    );
+    out.neg = residual[WIDE_W-1];
+    return out;
+  endfunction
+
+  // d = q^2 >> 8 of the rounded magnitude q, from e + 8 or 8 - e
+  function automatic logic [COST_W-1:0] cost(logic neg, wide_t plus, wide_t minus);
+    logic  [2*Q_W-1:0] square;
+    wide_t             rounded;
+    logic  [  Q_W-1:0] q;
+    rounded = (neg ? minus : plus) >> 4;  // both are positive
+    q       = rounded > wide_t'(32767) ? Q_W'(32767) : rounded[Q_W-1:0];
+    square  = q * q;
+    return COST_W'(square >> 8);
+  endfunction
+
   // S2 COPIES AND GATES
   logic [1:0][DIGITS-1:0] s2_neg_r;  // [1] in-phase, digit below 0
   logic [1:0][DIGITS-1:0] s2_three_r;  // digit of magnitude 3
@@ -256,8 +324,20 @@ module jsd_eng_calc
   (* keep *) logic [1:0][SECTIONS-1:0][1:0][DIGITS-1:0] s2_u_neg_r;  // [1] times Re R, [section][dimension]
   (* keep *) logic [1:0][SECTIONS-1:0][1:0][DIGITS-1:0] s2_u_neg3_r;
   (* keep *) logic [1:0][SECTIONS-1:0][1:0][DIGITS-1:0] s2_u_three_r;
-  logic [R_W-1:0] s2_diag_r;
+  (* keep *) logic [R_W-1:0] s2_diag_r;
   (* keep *) logic [R_W-1:0] s2_minus_diag_r;
+  // The probe has its own digit copies and diagonal copies, and its own
+  // gates of the level row, so that it adds no load to the visited pair's
+  // residuals.
+  logic [1:0][DIGITS-1:0] s2_probe_neg_r;
+  logic [1:0][DIGITS-1:0] s2_probe_three_r;
+  (* keep *) logic [1:0][DIGITS-1:0] s2_probe_neg3_r;
+  (* keep *) logic [SECTIONS-1:0][1:0][DIGITS-1:0] s2_probe_minus_neg_r;
+  (* keep *) logic [SECTIONS-1:0][1:0][DIGITS-1:0] s2_probe_minus_neg3_r;
+  (* keep *) logic [SECTIONS-1:0][1:0][DIGITS-1:0] s2_probe_minus_three_r;
+  (* keep *) logic [R_W-1:0] s2_probe_diag_r;
+  (* keep *) logic [R_W-1:0] s2_probe_minus_diag_r;
+  (* keep *) logic [1:0][NT_MAX-1:0] s2_probe_level_gate_r;
   logic [METRIC_W-1:0] s2_child_shift_r;
   (* keep *) logic [1:0][NT_MAX-1:0] s2_stack_gate_r;  // [1] real
   (* keep *) logic [1:0][NUM_CTX-1:0][NT_MAX-1:0] s2_ybar_gate_r;
@@ -287,9 +367,23 @@ module jsd_eng_calc
         {s2_row_neg_r[l][d], s2_row_three_r[l][d]} <= LEVEL_W'(l) < i_s1_level ? i_s1_digits[d] : '0;
       end
     end
-    s2_diag_r        <= i_s1_diag[i_s1_level];
-    s2_minus_diag_r  <= i_s1_diag[i_s1_level];
-    s2_child_shift_r <= i_s1_shift[i_s1_child];
+    s2_diag_r       <= i_s1_diag[i_s1_level];
+    s2_minus_diag_r <= i_s1_diag[i_s1_level];
+    for (int unsigned d = 0; d < 2; d++) begin
+      {s2_probe_neg_r[d], s2_probe_three_r[d]} <= i_s1_probe_digits[d];
+      s2_probe_neg3_r[d] <= i_s1_probe_digits[d][2*DIGITS-1-:DIGITS];
+      for (int unsigned section = 0; section < SECTIONS; section++) begin
+        {s2_probe_minus_neg_r[section][d], s2_probe_minus_three_r[section][d]}
+            <= i_s1_probe_digits[d];
+        s2_probe_minus_neg3_r[section][d] <= i_s1_probe_digits[d][2*DIGITS-1-:DIGITS];
+      end
+      for (int unsigned l = 0; l < NT_MAX; l++) begin
+        s2_probe_level_gate_r[d][l] <= LEVEL_W'(l) == i_s1_level;
+      end
+    end
+    s2_probe_diag_r       <= i_s1_diag[i_s1_level];
+    s2_probe_minus_diag_r <= i_s1_diag[i_s1_level];
+    s2_child_shift_r      <= i_s1_shift[i_s1_child];
     for (int unsigned l = 0; l < NT_MAX; l++) begin
       for (int unsigned d = 0; d < 2; d++) begin
         s2_stack_gate_r[d][l] <= !i_s1_top && LEVEL_W'(l) <= i_s1_level;
@@ -325,12 +419,13 @@ module jsd_eng_calc
   end
 
   // S2: RESIDUALS, CHILD PARTIAL SUMS AND CHILD U
-  psums_t                          s2_psum;
-  logic   [       1:0][WIDE_W-1:0] s2_plus;  // e + 8
-  logic   [       1:0][WIDE_W-1:0] s2_minus;  // 8 - e
-  logic   [       1:0]             s2_neg;  // e below 0
-  pair_t  [NT_MAX-1:0][       1:0] s2_child_pair;  // P - R x in carry-save form
-  logic   [       1:0][WIDE_W-1:0] s2_child_u;
+  psums_t                              s2_psum;
+  logic       [       1:0][WIDE_W-1:0] s2_plus;  // e + 8
+  logic       [       1:0][WIDE_W-1:0] s2_minus;  // 8 - e
+  logic       [       1:0]             s2_neg;  // e below 0
+  residuals_t [       1:0]             s2_probe;
+  pair_t      [NT_MAX-1:0][       1:0] s2_child_pair;  // P - R x in carry-save form
+  logic       [       1:0][WIDE_W-1:0] s2_child_u;
 
   always_comb begin
     digits_t flip;  // negated level values
@@ -343,18 +438,10 @@ module jsd_eng_calc
     sections_t [1:0][1:0] u_neg3;
     sections_t [1:0][1:0] u_three;
     u_ops_t u_ops;
-    wide_t b;
-    sections_t plus_neg;
-    sections_t plus_neg3;
-    sections_t plus_three;
-    sections_t minus_neg;
-    sections_t minus_neg3;
-    sections_t minus_three;
-    wide_t residual;
-    wide_t plus;  // e + 8
-    wide_t minus;  // 8 - e
+    residuals_t visited;
     jsd_rval_t r_child;
     logic [1:0][PSUM_W-1:0] b_row;
+    logic [1:0][PSUM_W-1:0] b_probe_row;
     logic [1:0][PSUM_W-1:0] u_row;
     flip    = ~s2_neg_r;
     flip3   = ~s2_neg3_r;
@@ -363,6 +450,7 @@ module jsd_eng_calc
     u_flip  = ~s2_u_neg_r;
     u_flip3 = ~s2_u_neg3_r;
     b_row   = '0;
+    b_probe_row = '0;
     u_row   = '0;
     r_child = '0;
 
@@ -383,6 +471,7 @@ module jsd_eng_calc
       end
       for (int unsigned d = 0; d < 2; d++) begin
         b_row[d] = b_row[d] | (s2_psum[l][d] & {PSUM_W{s2_level_gate_r[d][l]}});
+        b_probe_row[d] = b_probe_row[d] | (s2_psum[l][d] & {PSUM_W{s2_probe_level_gate_r[d][l]}});
       end
       u_row = u_row | (s2_psum[l] & {2 * PSUM_W{s2_child_gate_r[l]}});
     end
@@ -400,49 +489,47 @@ module jsd_eng_calc
       end
     end
 
-    // The residual is formed three times so that |e| + 8 needs no second add.
+    // Residuals of the visited pair and the probe, from the same b and diagonal
     for (int unsigned d = 0; d < 2; d++) begin
-      b = wide_t'($signed(b_row[d]));
-      plus_neg = {SECTIONS{flip[d]}};
-      plus_neg3 = {SECTIONS{flip3[d]}};
-      plus_three = {SECTIONS{s2_three_r[d]}};
-      minus_neg = sections(s2_minus_neg_r, d);
-      minus_neg3 = sections(s2_minus_neg3_r, d);
-      minus_three = sections(s2_minus_three_r, d);
-      residual = select_add(
-        reduce_residual(
-          {
-            b,
-            wide_t'(0),
-            product_ones(plus_neg[0], plus_neg3[0], plus_three[0]),
-            product_terms($signed(s2_diag_r), plus_neg, plus_neg3, plus_three)
-          },
-          1'b0)
+      visited = residuals(
+        wide_t'($signed(
+            b_row[d]
+        )),
+        s2_diag_r,
+        s2_minus_diag_r,
+        flip[d],
+        flip3[d],
+        s2_three_r[d],
+        sections(
+          s2_minus_neg_r, d
+        ),
+        sections(
+          s2_minus_neg3_r, d
+        ),
+        sections(
+          s2_minus_three_r, d)
       );
-      plus = select_add(
-        reduce_residual(
-          {
-            b,
-            wide_t'(8),
-            product_ones(plus_neg[0], plus_neg3[0], plus_three[0]),
-            product_terms($signed(s2_diag_r), plus_neg, plus_neg3, plus_three)
-          },
-          1'b0)
+      s2_plus[d] = visited.plus;
+      s2_minus[d] = visited.minus;
+      s2_neg[d] = visited.neg;
+      s2_probe[d] = residuals(
+        wide_t'($signed(
+            b_probe_row[d]
+        )),
+        s2_probe_diag_r,
+        s2_probe_minus_diag_r,
+        ~s2_probe_neg_r[d],
+        ~s2_probe_neg3_r[d],
+        s2_probe_three_r[d],
+        sections(
+          s2_probe_minus_neg_r, d
+        ),
+        sections(
+          s2_probe_minus_neg3_r, d
+        ),
+        sections(
+          s2_probe_minus_three_r, d)
       );
-      // 8 - b as 8 + ~b + 1
-      minus = select_add(
-        reduce_residual(
-          {
-            ~b,
-            wide_t'(8),
-            product_ones(minus_neg[0], minus_neg3[0], minus_three[0]),
-            product_terms($signed(s2_minus_diag_r), minus_neg, minus_neg3, minus_three)
-          },
-          1'b1)
-      );
-      s2_plus[d] = plus;
-      s2_minus[d] = minus;
-      s2_neg[d] = residual[WIDE_W-1];
     end
 
     // P - R x with R x = Re R xI - Im R xQ + i (Re R xQ + Im R xI). These
@@ -492,19 +579,21 @@ module jsd_eng_calc
   end
 
   // S3: COSTS
-  logic  [        1:0][WIDE_W-1:0] s3_plus_r;
-  logic  [        1:0][WIDE_W-1:0] s3_minus_r;
-  logic  [        1:0]             s3_neg_r;
-  pair_t [ NT_MAX-1:0][       1:0] s3_child_pair_r;
-  logic                            s3_valid_r;
-  logic                            s3_root_r;
-  logic  [LEVEL_W-1:0]             s3_child_r;
-  logic  [        1:0][WIDE_W-1:0] s3_child_u_r;
+  logic       [        1:0][WIDE_W-1:0] s3_plus_r;
+  logic       [        1:0][WIDE_W-1:0] s3_minus_r;
+  logic       [        1:0]             s3_neg_r;
+  residuals_t [        1:0]             s3_probe_r;
+  pair_t      [ NT_MAX-1:0][       1:0] s3_child_pair_r;
+  logic                                 s3_valid_r;
+  logic                                 s3_root_r;
+  logic       [LEVEL_W-1:0]             s3_child_r;
+  logic       [        1:0][WIDE_W-1:0] s3_child_u_r;
 
   always_ff @(posedge i_clk) begin
     s3_plus_r       <= s2_plus;
     s3_minus_r      <= s2_minus;
     s3_neg_r        <= s2_neg;
+    s3_probe_r      <= s2_probe;
     s3_child_pair_r <= s2_child_pair;
     s3_root_r       <= i_s2_root;
     s3_child_r      <= i_s2_child;
@@ -538,26 +627,25 @@ module jsd_eng_calc
   end
 
   logic [1:0][COST_W-1:0] s3_cost;
+  logic [1:0][COST_W-1:0] s3_probe_cost;
 
   always_comb begin
-    logic  [2*Q_W-1:0] square;
-    wide_t             rounded;
-    logic  [  Q_W-1:0] q;
     for (int unsigned d = 0; d < 2; d++) begin
-      rounded    = (s3_neg_r[d] ? s3_minus_r[d] : s3_plus_r[d]) >> 4;  // both are positive
-      q          = rounded > wide_t'(32767) ? Q_W'(32767) : rounded[Q_W-1:0];
-      square     = q * q;
-      s3_cost[d] = COST_W'(square >> 8);
+      s3_cost[d] = cost(s3_neg_r[d], s3_plus_r[d], s3_minus_r[d]);
+      s3_probe_cost[d] = cost(s3_probe_r[d].neg, s3_probe_r[d].plus, s3_probe_r[d].minus);
     end
   end
 
   logic [1:0][COST_W-1:0] s4_cost_r;
+  logic [1:0][COST_W-1:0] s4_probe_cost_r;
 
   always_ff @(posedge i_clk) begin
-    s4_cost_r <= s3_cost;
+    s4_cost_r       <= s3_cost;
+    s4_probe_cost_r <= s3_probe_cost;
   end
 
-  assign o_s4_cost = s4_cost_r;
+  assign o_s4_cost       = s4_cost_r;
+  assign o_s4_probe_cost = s4_probe_cost_r;
 
   // ASSERTIONS
   function automatic logic [NT_MAX-1:0][1:0] lanes_used(logic [LEVEL_W-1:0] child);
