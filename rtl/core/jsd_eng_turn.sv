@@ -32,6 +32,8 @@ module jsd_eng_turn
     output logic [1:0][2*DIGITS-1:0] o_s1_digits,
     output logic [1:0][3:0][PAM_W-1:0] o_s1_gray,  // Gray codes of the candidates
     output logic [1:0][3:0] o_s1_pick,  // the pair among them, one-hot
+    input logic [1:0][PAM_W-1:0] i_s1_probe_pam,  // levels of the probe pair
+    output logic [1:0][2*DIGITS-1:0] o_s1_probe_digits,
     output logic [LEVEL_W-1:0] o_s1_up_level,  // lowest level above with pairs left
     output logic o_s1_up_found,
     output logic [CTX_W-1:0] o_ram_ctx,  // copies for the RAM read addresses
@@ -44,18 +46,22 @@ module jsd_eng_turn
     input logic [LEVEL_W-1:0] i_s4_level,
     input logic [LEVEL_W-1:0] i_s4_child,
     input logic [NT_W-1:0] i_s4_nt,
-    input logic [1:0] i_s4_next_found,  // [1] with the visited pair removed
-    input logic [1:0][PAM_W-1:0] i_s4_next_rank_i,
-    input logic [1:0][PAM_W-1:0] i_s4_next_rank_q,
-    input logic [1:0][PAM_W-1:0] i_s4_next_pam_i,
-    input logic [1:0][PAM_W-1:0] i_s4_next_pam_q,
+    input logic [3:0] i_s4_next_found,  // by {probe over, visited pair removed}
+    input logic [3:0][PAM_W-1:0] i_s4_next_rank_i,
+    input logic [3:0][PAM_W-1:0] i_s4_next_rank_q,
+    input logic [3:0][PAM_W-1:0] i_s4_next_pam_i,
+    input logic [3:0][PAM_W-1:0] i_s4_next_pam_q,
     input logic [METRIC_W-1:0] i_s4_parent,
     input logic [1:0][COST_W-1:0] i_s4_cost,
+    input logic i_s4_probe,  // the visit carries a probe
+    input logic [METRIC_W-1:0] i_s4_probe_parent,  // copy of the parent metric
+    input logic [1:0][COST_W-1:0] i_s4_probe_cost,
     input logic [RADIUS_PARTS-1:0][METRIC_W-1:0] i_s4_level_parts,  // radius is their maximum
     input logic [RADIUS_PARTS-1:0][METRIC_W-1:0] i_s4_cand_parts,
     output logic [METRIC_W-1:0] o_s4_metric,  // Tc
     output logic o_s4_over_level,
     output logic o_s4_over_cand,
+    output logic o_s4_probe_over,  // a probe is made and is over the level radius
     output logic o_s4_descend,
     output logic o_s4_leaf,
     output logic o_s4_enter,  // descent or root turn
@@ -144,6 +150,7 @@ module jsd_eng_turn
       end else begin
         o_s1_digits[d] = level_digits(turn_pair_r[d], i_s1_code[turn_level_r]);
       end
+      o_s1_probe_digits[d] = level_digits(i_s1_probe_pam[d], i_s1_code[turn_level_r]);
     end
   end
 
@@ -176,6 +183,7 @@ module jsd_eng_turn
   logic [METRIC_W+1:0] s4_sum;
   logic                s4_over_level;
   logic                s4_over_cand;
+  logic                s4_probe_over;
   logic                s4_enter;
 
   always_comb begin
@@ -196,6 +204,15 @@ module jsd_eng_turn
                     + (METRIC_W + 2)'(i_s4_cost[0]) > (METRIC_W + 2)'(i_s4_cand_parts[n])
                     && i_s4_cand_parts[n] != METRIC_MAX;
     end
+
+    // The probe's Tc against the same parts of the level radius
+    s4_probe_over = i_s4_probe;
+    for (int unsigned n = 0; n < RADIUS_PARTS; n++) begin
+      s4_probe_over &= (METRIC_W + 2)'(i_s4_probe_parent) + (METRIC_W + 2)'(i_s4_probe_cost[1])
+                     + (METRIC_W + 2)'(i_s4_probe_cost[0]) > (METRIC_W + 2)'(i_s4_level_parts[n])
+                     && i_s4_level_parts[n] != METRIC_MAX;
+    end
+
     o_s4_descend = i_s4_visit && !s4_over_level && !s4_over_cand && i_s4_level != '0;
     o_s4_leaf = i_s4_visit && !s4_over_level && !s4_over_cand && i_s4_level == '0;
     s4_enter = o_s4_descend || i_s4_root;
@@ -203,7 +220,29 @@ module jsd_eng_turn
 
   assign o_s4_over_level = s4_over_level;
   assign o_s4_over_cand  = s4_over_cand;
+  assign o_s4_probe_over = s4_probe_over;
   assign o_s4_enter      = s4_enter;
+
+  // NEXT PAIR OF THE VISITED LEVEL
+
+  // The probe's outcome picks the cut or uncut variants first, and the
+  // visited pair's compare makes the last select, so that its path is no
+  // longer than without the probe.
+  logic [1:0]            cut_found;  // [1] with the visited pair removed
+  logic [1:0][PAM_W-1:0] cut_rank_i;
+  logic [1:0][PAM_W-1:0] cut_rank_q;
+  logic [1:0][PAM_W-1:0] cut_pam_i;
+  logic [1:0][PAM_W-1:0] cut_pam_q;
+
+  always_comb begin
+    for (int unsigned v = 0; v < 2; v++) begin
+      cut_found[v]  = s4_probe_over ? i_s4_next_found[2+v] : i_s4_next_found[v];
+      cut_rank_i[v] = s4_probe_over ? i_s4_next_rank_i[2+v] : i_s4_next_rank_i[v];
+      cut_rank_q[v] = s4_probe_over ? i_s4_next_rank_q[2+v] : i_s4_next_rank_q[v];
+      cut_pam_i[v]  = s4_probe_over ? i_s4_next_pam_i[2+v] : i_s4_next_pam_i[v];
+      cut_pam_q[v]  = s4_probe_over ? i_s4_next_pam_q[2+v] : i_s4_next_pam_q[v];
+    end
+  end
 
   // NEXT TURN
 
@@ -228,10 +267,10 @@ module jsd_eng_turn
       next_level = i_s4_child;
       next_pair  = '0;  // the slice, chosen in S1
       next_rank  = '0;
-    end else if (i_s4_next_found[s4_over_level]) begin
+    end else if (cut_found[s4_over_level]) begin
       next_level = i_s4_level;
-      next_pair  = {i_s4_next_pam_i[s4_over_level], i_s4_next_pam_q[s4_over_level]};
-      next_rank  = {i_s4_next_rank_i[s4_over_level], i_s4_next_rank_q[s4_over_level]};
+      next_pair  = {cut_pam_i[s4_over_level], cut_pam_q[s4_over_level]};
+      next_rank  = {cut_rank_i[s4_over_level], cut_rank_q[s4_over_level]};
     end else begin
       next_left  = s4_up_found_r;
       next_level = s4_up_level_r;
@@ -290,6 +329,27 @@ module jsd_eng_turn
   a_up_level_has_pair :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_s4_visit && s4_up_found_r) |-> s4_up_sel_found_r);
+
+  a_probe_parent_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_s4_probe |-> i_s4_probe_parent == i_s4_parent);
+
+  a_probe_on_visit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_s4_probe |-> i_s4_visit);
+
+  // A cut only removes pairs, so a cut variant with a pair has an uncut
+  // twin with one, and without a probe the variants agree.
+  a_cut_variant_found :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_s4_visit |-> (i_s4_next_found[3:2] & ~i_s4_next_found[1:0]) == '0);
+
+  a_variants_without_probe :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_s4_visit && !i_s4_probe) |-> i_s4_next_found[3:2] == i_s4_next_found[1:0]
+      && (!i_s4_next_found[2] || {i_s4_next_rank_i[2], i_s4_next_rank_q[2]}
+      == {i_s4_next_rank_i[0], i_s4_next_rank_q[0]})
+      && (!i_s4_next_found[3] || {i_s4_next_rank_i[3], i_s4_next_rank_q[3]}
+      == {i_s4_next_rank_i[1], i_s4_next_rank_q[1]}));
 
   // Before the first load the level is unknown in simulation, in both.
   a_ram_address_copies :
