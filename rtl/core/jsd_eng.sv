@@ -96,6 +96,7 @@ module jsd_eng
   logic                                 pre_unbounded_r;
   logic    [BUDGET_W-1:0]               pre_budget_r;
   logic                                 pre_hard_r;
+  logic                                 pre_lookahead_r;
   logic    [  NT_MAX-1:0][ LEVEL_W-1:0] pre_perm_r;
   logic    [  NT_MAX-1:0][   QAM_W-1:0] pre_code_r;
   logic    [  NT_MAX-1:0][     R_W-1:0] pre_diag_r;
@@ -127,6 +128,7 @@ module jsd_eng
       .o_pre_unbounded_r(pre_unbounded_r),
       .o_pre_budget_r   (pre_budget_r),
       .o_pre_hard_r     (pre_hard_r),
+      .o_pre_lookahead_r(pre_lookahead_r),
       .o_pre_perm_r     (pre_perm_r),
       .o_pre_code_r     (pre_code_r),
       .o_pre_diag_r     (pre_diag_r),
@@ -170,6 +172,10 @@ module jsd_eng
   logic [1:0][PAM_W-1:0] s1_pair;
   logic [1:0] s1_up;  // directions of a first visit
   logic [1:0][2*DIGITS-1:0] s1_digits;
+  logic s1_horizontal;  // look-ahead context, not the level's first visit
+  logic s1_probe;  // the visit carries a probe
+  logic [1:0][PAM_W-1:0] s1_probe_pam;
+  logic [1:0][2*DIGITS-1:0] s1_probe_digits;
   logic [1:0][PAM_W-1:0] slice_p0;
   logic [1:0] slice_up;
   logic [1:0][2*DIGITS-1:0] slice_digits;
@@ -197,6 +203,7 @@ module jsd_eng
     s1_root = s1_state == CTX_ROOT && !s1_killed;
     s1_visit = s1_state == CTX_SEARCH && !s1_killed && turn_left && !s1_spent;
     s1_end = (s1_state == CTX_ROOT && s1_killed) || (s1_state == CTX_SEARCH && !s1_visit);
+    s1_horizontal = pre_lookahead_r && !turn_slice;
   end
 
   // Both RAMs are read on every turn of a searching context, whatever S1
@@ -230,6 +237,7 @@ module jsd_eng
   // S2: RESIDUALS AND CHILD SUMS
   logic s2_visit_r;
   logic s2_root_r;
+  logic s2_probe_r;
   logic [LEVEL_W-1:0] s2_level_r;
   logic [LEVEL_W-1:0] s2_child_r;
   logic s2_slice_r;
@@ -244,9 +252,11 @@ module jsd_eng
     if (!i_rst_n) begin
       s2_visit_r <= 1'b0;
       s2_root_r  <= 1'b0;
+      s2_probe_r <= 1'b0;
     end else begin
       s2_visit_r <= s1_visit;
       s2_root_r  <= s1_root;
+      s2_probe_r <= s1_probe;
     end
   end
 
@@ -263,34 +273,38 @@ module jsd_eng
   end
 
   logic [        1:0][COST_W-1:0] s4_cost_r;
+  logic [        1:0][COST_W-1:0] s4_probe_cost_r;
   logic [STACK_W-1:0]             s3_child_psum;
   logic [        1:0][WIDE_W-1:0] s3_child_u_r;
 
   jsd_eng_calc u_calc (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_s1_ctx       (s1_ctx),
-      .i_s1_level     (s1_level),
-      .i_s1_child     (s1_child),
-      .i_s1_top       (s1_top),
-      .i_s1_digits    (s1_digits),
-      .i_s1_diag      (pre_diag_r),
-      .i_s1_shift     (pre_shift_r),
-      .i_s2_valid     ((s2_visit_r && s2_level_r != '0) || s2_root_r),
-      .i_s2_root      (s2_root_r),
-      .i_s2_child     (s2_child_r),
-      .i_s2_child_diag(s2_child_diag_r),
-      .i_s2_word      (r_rd_data),
-      .i_s2_ybar      (ybar_r),
-      .i_s2_stack     (stack_rd_data),
-      .o_s3_child_psum(s3_child_psum),
-      .o_s4_cost      (s4_cost_r),
-      .o_s3_child_u   (s3_child_u_r)
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_s1_ctx         (s1_ctx),
+      .i_s1_level       (s1_level),
+      .i_s1_child       (s1_child),
+      .i_s1_top         (s1_top),
+      .i_s1_digits      (s1_digits),
+      .i_s1_probe_digits(s1_probe_digits),
+      .i_s1_diag        (pre_diag_r),
+      .i_s1_shift       (pre_shift_r),
+      .i_s2_valid       ((s2_visit_r && s2_level_r != '0) || s2_root_r),
+      .i_s2_root        (s2_root_r),
+      .i_s2_child       (s2_child_r),
+      .i_s2_child_diag  (s2_child_diag_r),
+      .i_s2_word        (r_rd_data),
+      .i_s2_ybar        (ybar_r),
+      .i_s2_stack       (stack_rd_data),
+      .o_s3_child_psum  (s3_child_psum),
+      .o_s4_cost        (s4_cost_r),
+      .o_s4_probe_cost  (s4_probe_cost_r),
+      .o_s3_child_u     (s3_child_u_r)
   );
 
   // S3: COSTS, SLICE ESTIMATE AND STACK WRITE
   logic                          s3_visit_r;
   logic                          s3_root_r;
+  logic                          s3_probe_r;
   logic [LEVEL_W-1:0]            s3_level_r;
   logic [LEVEL_W-1:0]            s3_child_r;
   logic                          s3_slice_r;
@@ -308,9 +322,11 @@ module jsd_eng
     if (!i_rst_n) begin
       s3_visit_r <= 1'b0;
       s3_root_r  <= 1'b0;
+      s3_probe_r <= 1'b0;
     end else begin
       s3_visit_r <= s2_visit_r;
       s3_root_r  <= s2_root_r;
+      s3_probe_r <= s2_probe_r;
     end
   end
 
@@ -349,30 +365,35 @@ module jsd_eng
   // S4: DECISION
   logic                           s4_visit_r;
   logic                           s4_root_r;
+  logic                           s4_probe_r;
   logic [ LEVEL_W-1:0]            s4_child_r;
   logic                           s4_slice_r;
   logic [         1:0][PAM_W-1:0] s4_rank_r;
   logic [         1:0]            s4_up_r;
   logic [METRIC_W-1:0]            s4_parent_r;
+  (* keep *)logic [METRIC_W-1:0]            s4_probe_parent_r;  // copy for the probe's compares
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s4_visit_r <= 1'b0;
       s4_root_r  <= 1'b0;
+      s4_probe_r <= 1'b0;
     end else begin
       s4_visit_r <= s3_visit_r;
       s4_root_r  <= s3_root_r;
+      s4_probe_r <= s3_probe_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    s4_level_r  <= s3_level_r;
-    s4_child_r  <= s3_child_r;
-    s4_slice_r  <= s3_slice_r;
-    s4_pair_r   <= s3_pair_r;
-    s4_rank_r   <= s3_rank_r;
-    s4_up_r     <= s3_up_r;
-    s4_parent_r <= parent_metric_r[s3_ctx_r][s3_level_r];
+    s4_level_r        <= s3_level_r;
+    s4_child_r        <= s3_child_r;
+    s4_slice_r        <= s3_slice_r;
+    s4_pair_r         <= s3_pair_r;
+    s4_rank_r         <= s3_rank_r;
+    s4_up_r           <= s3_up_r;
+    s4_parent_r       <= parent_metric_r[s3_ctx_r][s3_level_r];
+    s4_probe_parent_r <= parent_metric_r[s3_ctx_r][s3_level_r];
   end
 
   logic [RADIUS_PARTS-1:0][METRIC_W-1:0] level_parts;
@@ -380,71 +401,78 @@ module jsd_eng
   logic [    METRIC_W-1:0]               s4_metric;
   logic                                  s4_over_level;
   logic                                  s4_over_cand;
+  logic                                  s4_probe_over;
   logic                                  s4_leaf;
   logic                                  s4_enter;
-  logic [             1:0]               pen_next_found;
-  logic [             1:0][   PAM_W-1:0] pen_next_rank_i;
-  logic [             1:0][   PAM_W-1:0] pen_next_rank_q;
-  logic [             1:0][   PAM_W-1:0] pen_next_pam_i;
-  logic [             1:0][   PAM_W-1:0] pen_next_pam_q;
+  logic [             3:0]               pen_next_found;  // by {probe over, visited pair removed}
+  logic [             3:0][   PAM_W-1:0] pen_next_rank_i;
+  logic [             3:0][   PAM_W-1:0] pen_next_rank_q;
+  logic [             3:0][   PAM_W-1:0] pen_next_pam_i;
+  logic [             3:0][   PAM_W-1:0] pen_next_pam_q;
 
   // NEXT TURN
   jsd_eng_turn u_turn (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_s1_ctx        (s1_ctx),
-      .i_s1_root       (s1_root),
-      .i_s1_left       (pen_left[s1_ctx]),
-      .i_s1_code       (pre_code_r),
-      .i_slice_p0      (slice_p0),
-      .i_slice_up      (slice_up),
-      .i_slice_digits  (slice_digits),
-      .i_slice_gray    (slice_gray),
-      .i_slice_pick    (slice_pick),
-      .o_turn_valid    (turn_valid),
-      .o_turn_ctx      (turn_ctx),
-      .o_turn_left     (turn_left),
-      .o_turn_slice    (turn_slice),
-      .o_turn_rank     (turn_rank),
-      .o_s1_level      (s1_level),
-      .o_s1_child      (s1_child),
-      .o_s1_top        (s1_top),
-      .o_s1_pair       (s1_pair),
-      .o_s1_up         (s1_up),
-      .o_s1_digits     (s1_digits),
-      .o_s1_gray       (s1_gray),
-      .o_s1_pick       (s1_pick),
-      .o_s1_up_level   (s1_up_level),
-      .o_s1_up_found   (s1_up_found),
-      .o_ram_ctx       (ram_ctx),
-      .o_ram_level     (ram_level),
-      .i_s4_visit      (s4_visit_r),
-      .i_s4_root       (s4_root_r),
-      .i_s4_ctx        (s4_ctx_r),
-      .i_s4_level      (s4_level_r),
-      .i_s4_child      (s4_child_r),
-      .i_s4_nt         (pre_nt),
-      .i_s4_next_found (pen_next_found),
-      .i_s4_next_rank_i(pen_next_rank_i),
-      .i_s4_next_rank_q(pen_next_rank_q),
-      .i_s4_next_pam_i (pen_next_pam_i),
-      .i_s4_next_pam_q (pen_next_pam_q),
-      .i_s4_parent     (s4_parent_r),
-      .i_s4_cost       (s4_cost_r),
-      .i_s4_level_parts(level_parts),
-      .i_s4_cand_parts (cand_parts),
-      .o_s4_metric     (s4_metric),
-      .o_s4_over_level (s4_over_level),
-      .o_s4_over_cand  (s4_over_cand),
-      .o_s4_descend    (s4_descend),
-      .o_s4_leaf       (s4_leaf),
-      .o_s4_enter      (s4_enter),
-      .i_s2_up_found   (s2_up_found_r),
-      .i_s2_up_level   (s2_up_level_r),
-      .i_s2_sel_found  (pen_sel_found),
-      .i_s2_sel_rank   (pen_sel_rank),
-      .i_s3_sel_rank_q (pen_late_rank_q),
-      .i_s3_sel_pam    (pen_sel_pam)
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_s1_ctx         (s1_ctx),
+      .i_s1_root        (s1_root),
+      .i_s1_left        (pen_left[s1_ctx]),
+      .i_s1_code        (pre_code_r),
+      .i_slice_p0       (slice_p0),
+      .i_slice_up       (slice_up),
+      .i_slice_digits   (slice_digits),
+      .i_slice_gray     (slice_gray),
+      .i_slice_pick     (slice_pick),
+      .o_turn_valid     (turn_valid),
+      .o_turn_ctx       (turn_ctx),
+      .o_turn_left      (turn_left),
+      .o_turn_slice     (turn_slice),
+      .o_turn_rank      (turn_rank),
+      .o_s1_level       (s1_level),
+      .o_s1_child       (s1_child),
+      .o_s1_top         (s1_top),
+      .o_s1_pair        (s1_pair),
+      .o_s1_up          (s1_up),
+      .o_s1_digits      (s1_digits),
+      .o_s1_gray        (s1_gray),
+      .o_s1_pick        (s1_pick),
+      .i_s1_probe_pam   (s1_probe_pam),
+      .o_s1_probe_digits(s1_probe_digits),
+      .o_s1_up_level    (s1_up_level),
+      .o_s1_up_found    (s1_up_found),
+      .o_ram_ctx        (ram_ctx),
+      .o_ram_level      (ram_level),
+      .i_s4_visit       (s4_visit_r),
+      .i_s4_root        (s4_root_r),
+      .i_s4_ctx         (s4_ctx_r),
+      .i_s4_level       (s4_level_r),
+      .i_s4_child       (s4_child_r),
+      .i_s4_nt          (pre_nt),
+      .i_s4_next_found  (pen_next_found),
+      .i_s4_next_rank_i (pen_next_rank_i),
+      .i_s4_next_rank_q (pen_next_rank_q),
+      .i_s4_next_pam_i  (pen_next_pam_i),
+      .i_s4_next_pam_q  (pen_next_pam_q),
+      .i_s4_parent      (s4_parent_r),
+      .i_s4_cost        (s4_cost_r),
+      .i_s4_probe       (s4_probe_r),
+      .i_s4_probe_parent(s4_probe_parent_r),
+      .i_s4_probe_cost  (s4_probe_cost_r),
+      .i_s4_level_parts (level_parts),
+      .i_s4_cand_parts  (cand_parts),
+      .o_s4_metric      (s4_metric),
+      .o_s4_over_level  (s4_over_level),
+      .o_s4_over_cand   (s4_over_cand),
+      .o_s4_probe_over  (s4_probe_over),
+      .o_s4_descend     (s4_descend),
+      .o_s4_leaf        (s4_leaf),
+      .o_s4_enter       (s4_enter),
+      .i_s2_up_found    (s2_up_found_r),
+      .i_s2_up_level    (s2_up_level_r),
+      .i_s2_sel_found   (pen_sel_found),
+      .i_s2_sel_rank    (pen_sel_rank),
+      .i_s3_sel_rank_q  (pen_late_rank_q),
+      .i_s3_sel_pam     (pen_sel_pam)
   );
 
   // ENUMERATOR
@@ -472,6 +500,9 @@ module jsd_eng
       .i_s1_slice       (turn_slice),
       .i_s1_p0          (s1_pair),
       .i_s1_up          (s1_up),
+      .i_s1_probe       (s1_horizontal),
+      .o_s1_probe       (s1_probe),
+      .o_s1_probe_pam   (s1_probe_pam),
       .o_s4_found       (pen_next_found),
       .o_s4_rank_i      (pen_next_rank_i),
       .o_s4_rank_q      (pen_next_rank_q),
@@ -483,6 +514,8 @@ module jsd_eng
       .i_upd_rank_i     (s4_rank_r[1]),
       .i_upd_rank_q     (s4_rank_r[0]),
       .i_upd_remove     (s4_over_level),
+      .i_upd_probe      (s4_probe_r),
+      .i_upd_probe_over (s4_probe_over),
       .i_upd_slice      (s4_slice_r),
       .i_upd_p0         (s4_pair_r),
       .i_upd_up         (s4_up_r),
@@ -655,6 +688,18 @@ module jsd_eng
   a_cand_not_below_level :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (s4_visit_r && !hdr_r[s4_ctx_r].out_hard) |-> !(s4_over_level && !s4_over_cand));
+
+  a_probe_on_horizontal_visit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s1_probe |-> s1_visit && !turn_slice && hdr_r[s1_ctx].lookahead);
+
+  a_prefetch_lookahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s1_visit |-> pre_lookahead_r == hdr_r[s1_ctx].lookahead);
+
+  a_probe_in_s4 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s4_probe_r |-> s4_visit_r && !s4_slice_r && !s4_root_r);
 
   a_slice_at_rank_zero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
