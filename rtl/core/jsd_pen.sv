@@ -30,14 +30,17 @@ module jsd_pen
     input  logic [  CTX_W-1:0]            i_s1_ctx,
     input  logic [LEVEL_W-1:0]            i_s1_level,
     input  logic [  PAM_W-1:0]            i_s1_rank_i,
-    input  logic                          i_s1_slice,   // first visit of the level
-    input  logic [        1:0][PAM_W-1:0] i_s1_p0,      // [1] in-phase
+    input  logic                          i_s1_slice,      // first visit of the level
+    input  logic [        1:0][PAM_W-1:0] i_s1_p0,         // [1] in-phase
     input  logic [        1:0]            i_s1_up,
-    output logic [        1:0]            o_s4_found,   // [1] with the visited pair removed
-    output logic [        1:0][PAM_W-1:0] o_s4_rank_i,
-    output logic [        1:0][PAM_W-1:0] o_s4_rank_q,
-    output logic [        1:0][PAM_W-1:0] o_s4_pam_i,
-    output logic [        1:0][PAM_W-1:0] o_s4_pam_q,
+    input  logic                          i_s1_probe,      // look-ahead on, not the first visit
+    output logic                          o_s1_probe,
+    output logic [        1:0][PAM_W-1:0] o_s1_probe_pam,  // [1] in-phase
+    output logic [        3:0]            o_s4_found,      // by {probe cut made, pair removed}
+    output logic [        3:0][PAM_W-1:0] o_s4_rank_i,
+    output logic [        3:0][PAM_W-1:0] o_s4_rank_q,
+    output logic [        3:0][PAM_W-1:0] o_s4_pam_i,
+    output logic [        3:0][PAM_W-1:0] o_s4_pam_q,
 
     // VISIT OUTCOME
     input logic                          i_upd_valid,
@@ -46,8 +49,10 @@ module jsd_pen
     input logic [  PAM_W-1:0]            i_upd_rank_i,
     input logic [  PAM_W-1:0]            i_upd_rank_q,
     input logic                          i_upd_remove,
-    input logic                          i_upd_slice,   // first visit of the level
-    input logic [        1:0][PAM_W-1:0] i_upd_p0,      // [1] in-phase
+    input logic                          i_upd_probe,       // the visit made a probe
+    input logic                          i_upd_probe_over,  // over the level radius
+    input logic                          i_upd_slice,       // first visit of the level
+    input logic [        1:0][PAM_W-1:0] i_upd_p0,          // [1] in-phase
     input logic [        1:0]            i_upd_up,
 
     // LEVELS WITH PAIRS LEFT
@@ -57,13 +62,38 @@ module jsd_pen
   localparam int unsigned DIAG_W = PAM_W + 1;
   localparam int unsigned ENTRIES = NUM_CTX * NT_MAX;
 
+  typedef enum logic [1:0] {
+    PROBE_D,
+    PROBE_I,
+    PROBE_Q,
+    PROBE_DONE
+  } probe_phase_e;
+
+  // A cut is the lowest rank outside it, L when nothing is cut.
+  typedef struct packed {
+    logic [DIAG_W-1:0] m_d;  // diagonal
+    logic [DIAG_W-1:0] m_i;
+    logic [DIAG_W-1:0] m_q;
+  } cuts_t;
+
+  // The bound hi of a phase is the cut of that phase less one, so it is not
+  // held apart.
+  typedef struct packed {
+    probe_phase_e     phase;
+    logic [PAM_W-1:0] lo;
+    logic [PAM_W-1:0] t;      // result of phase D
+    logic [PAM_W-1:0] rank;   // of the next probe on its axis or the diagonal
+    cuts_t            cuts;
+  } probe_t;
+
   typedef struct packed {
     logic [DIAG_W-1:0]     diag;
-    logic [PAM_MAX-1:0]    alive;  // by in-phase rank
+    logic [PAM_MAX-1:0]    alive;  // by in-phase rank, inside the cuts
     logic [DIAG_W-1:0]     limit;  // highest in-phase rank still to visit
     logic [QAM_W-1:0]      code;
     logic [1:0][PAM_W-1:0] p0;
     logic [1:0]            up;
+    probe_t                probe;
   } level_t;
 
   level_t [ENTRIES-1:0] level_r;
@@ -134,6 +164,87 @@ module jsd_pen
     return index;
   endfunction
 
+  // LOOK-AHEAD HELPERS
+
+  // Cut of the phase being bisected, hi plus one.
+  function automatic logic [DIAG_W-1:0] phase_cut(probe_phase_e phase, cuts_t cuts);
+    case (phase)
+      PROBE_D: return cuts.m_d;
+      PROBE_I: return cuts.m_i;
+      default: return cuts.m_q;
+    endcase
+  endfunction
+
+  // Cuts after a probe found over the level radius.
+  function automatic cuts_t probe_cut(probe_phase_e phase, logic [PAM_W-1:0] rank, cuts_t cuts);
+    cuts_t cut;
+    cut = cuts;
+    case (phase)
+      PROBE_D: cut.m_d = DIAG_W'(rank);
+      PROBE_I: cut.m_i = DIAG_W'(rank);
+      PROBE_Q: cut.m_q = DIAG_W'(rank);
+      default: ;
+    endcase
+    return cut;
+  endfunction
+
+  // Positions i of diagonal s inside the cuts. The pair (i, s-i) has q < m
+  // exactly when i > s - m, so each cut takes one subtraction and the
+  // positions compare with it as constants.
+  function automatic logic [PAM_MAX-1:0] inside_mask(logic [DIAG_W-1:0] s, cuts_t cuts);
+    logic        [PAM_MAX-1:0] mask;
+    logic signed [ DIAG_W+1:0] edge_d;
+    logic signed [ DIAG_W+1:0] edge_q;
+    edge_d = $signed({2'b00, s}) - $signed({2'b00, cuts.m_d});
+    edge_q = $signed({2'b00, s}) - $signed({2'b00, cuts.m_q});
+    for (int unsigned i = 0; i < PAM_MAX; i++) begin
+      mask[i] = DIAG_W'(i) < cuts.m_i && $signed((DIAG_W + 2)'(i)) > edge_q &&
+          (DIAG_W'(i) < cuts.m_d || $signed((DIAG_W + 2)'(i)) > edge_d);
+    end
+    return mask;
+  endfunction
+
+  // Bisection after one probe, then the phase moves while lo = hi. Each
+  // axis phase starts from t with its own cut, which is still L.
+  function automatic probe_t probe_step(probe_t probe, logic over, logic [QAM_W-1:0] code);
+    probe_t              step;
+    logic   [ PAM_W-1:0] top;
+    logic   [DIAG_W-1:0] levels;
+    top    = PAM_W'((1 << code) - 1);
+    levels = DIAG_W'(1 << code);
+    step   = probe;
+    if (probe.phase == PROBE_DONE) begin
+      return step;
+    end
+
+    if (over) begin
+      step.cuts = probe_cut(probe.phase, probe.rank, probe.cuts);
+    end else begin
+      step.lo = probe.rank;
+    end
+
+    if (DIAG_W'(step.lo) + 1'b1 == phase_cut(probe.phase, step.cuts)) begin
+      if (probe.phase == PROBE_D) begin
+        step.t = step.lo;
+      end
+      step.lo = step.t;
+      if (probe.phase == PROBE_Q || step.t == top) begin
+        step.phase = PROBE_DONE;
+      end else if (probe.phase == PROBE_D) begin
+        step.phase = PROBE_I;
+      end else begin
+        step.phase = PROBE_Q;
+      end
+    end
+
+    if (step.phase == probe.phase) begin
+      step.rank = PAM_W'((DIAG_W'(step.lo) + phase_cut(probe.phase, step.cuts)) >> 1);
+    end else begin
+      step.rank = PAM_W'((DIAG_W'(step.t) + levels) >> 1);
+    end
+    return step;
+  endfunction
+
   // SELECTION
   level_t               sel;
   logic   [PAM_MAX-1:0] sel_open;
@@ -173,36 +284,6 @@ module jsd_pen
   assign o_sel_pam_i       = rank_to_pam(sel_rank_i_r, sel_p0_r[1], sel_up_r[1], sel_code_r);
   assign o_sel_pam_q       = rank_to_pam(sel_rank_q, sel_p0_r[0], sel_up_r[0], sel_code_r);
 
-  // OUTCOME
-  logic [ DIAG_W-1:0] upd_diag;
-  logic [  QAM_W-1:0] upd_code;
-  logic [PAM_MAX-1:0] upd_alive;
-  logic [PAM_MAX-1:0] upd_rest;
-  logic [PAM_MAX-1:0] upd_closed;  // alive or off the grid of the diagonal
-  logic [PAM_MAX-1:0] upd_next;
-  logic [ DIAG_W-1:0] upd_next_diag;
-  logic               upd_last_diag;
-  logic [ENTRIES-1:0] upd_hit;
-
-  always_comb begin
-    upd_diag  = level_r[{i_upd_ctx, i_upd_level}].diag;
-    upd_code  = level_r[{i_upd_ctx, i_upd_level}].code;
-    upd_alive = level_r[{i_upd_ctx, i_upd_level}].alive;
-    if (i_upd_remove) begin
-      upd_alive[i_upd_rank_i] = 1'b0;
-    end
-    for (int unsigned i = 0; i < PAM_MAX; i++) begin
-      upd_rest[i] = upd_alive[i] && (PAM_W'(i) < i_upd_rank_i);
-    end
-
-    // Staircase step: a pair of the next diagonal stays only when both of
-    // its lower neighbours stay.
-    upd_closed = upd_alive | ~grid_mask(upd_diag, upd_code);
-    upd_next_diag = upd_diag + 1'b1;
-    upd_next = upd_closed & {upd_closed[PAM_MAX-2:0], 1'b1} & grid_mask(upd_next_diag, upd_code);
-    upd_last_diag = upd_diag >= DIAG_W'(((1 << upd_code) - 1) << 1);
-  end
-
   // NEXT PAIRS OF THE VISITED LEVEL
   typedef struct packed {
     logic [DIAG_W-1:0]  diag;
@@ -211,10 +292,13 @@ module jsd_pen
   } step_t;
 
   // The positions below the visited rank and the removed one are a compare
-  // per position, so the rank enters no wide shift or decrement.
+  // per position, so the rank enters no wide shift or decrement. The alive
+  // mask comes with the cut of the visit applied, and a new diagonal is
+  // cleared outside the cuts, because the staircase alone keeps (m_D, m_D),
+  // (m_I, 0) and (0, m_Q).
   function automatic step_t level_step(logic [DIAG_W-1:0] diag, logic [PAM_MAX-1:0] alive,
                                        logic [QAM_W-1:0] code, logic [PAM_W-1:0] rank_i,
-                                       logic remove);
+                                       logic remove, logic [PAM_MAX-1:0] next_inside);
     logic  [PAM_MAX-1:0] kept;
     logic  [PAM_MAX-1:0] below;
     logic  [PAM_MAX-1:0] closed;
@@ -231,8 +315,8 @@ module jsd_pen
     end else begin
       closed     = kept | ~grid_mask(diag, code);
       next_diag  = diag + 1'b1;
+      step.alive = closed & {closed[PAM_MAX-2:0], 1'b1} & grid_mask(next_diag, code) & next_inside;
       step.diag  = next_diag;
-      step.alive = closed & {closed[PAM_MAX-2:0], 1'b1} & grid_mask(next_diag, code);
       step.limit = next_diag;
     end
     return step;
@@ -249,16 +333,46 @@ module jsd_pen
   endfunction
 
   // S1 reads the visited level, which only the visit's own S4 changes. S2
-  // steps it for both outcomes, S3 searches for the next pair of each step
-  // and S4 gives its zig-zag levels. The state written in S4 comes from the
-  // outcome ports, which the engine drives with the same ranks.
-  logic                          s2_valid_r;
-  logic [ DIAG_W-1:0]            s2_diag_r;
-  logic [PAM_MAX-1:0]            s2_alive_r;
-  logic [  QAM_W-1:0]            s2_code_r;
-  logic [        1:0][PAM_W-1:0] s2_p0_r;
-  logic [        1:0]            s2_up_r;
-  logic [  PAM_W-1:0]            s2_rank_i_r;
+  // steps it for the four outcomes, S3 searches for the next pair of each
+  // step and S4 gives its zig-zag levels. The state written in S4 comes
+  // from the outcome ports, which the engine drives with the same ranks.
+  // Not every field of a level is read in S1 or in the outcome.
+  /* verilator lint_off UNUSEDSIGNAL */
+  level_t s1_level;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign s1_level   = level_r[{i_s1_ctx, i_s1_level}];
+
+  // PROBE PAIR
+  // The ranks of the next probe are kept in the level state, so S1 only
+  // turns them into levels. Probes are made on horizontal visits alone,
+  // where the stored slice and direction are those of the level.
+  assign o_s1_probe = i_s1_valid && i_s1_probe && s1_level.probe.phase != PROBE_DONE;
+
+  always_comb begin
+    o_s1_probe_pam[1] =
+        rank_to_pam(s1_level.probe.rank, s1_level.p0[1], s1_level.up[1], s1_level.code);
+    o_s1_probe_pam[0] =
+        rank_to_pam(s1_level.probe.rank, s1_level.p0[0], s1_level.up[0], s1_level.code);
+    if (s1_level.probe.phase == PROBE_Q) begin
+      o_s1_probe_pam[1] = s1_level.p0[1];
+    end
+    if (s1_level.probe.phase == PROBE_I) begin
+      o_s1_probe_pam[0] = s1_level.p0[0];
+    end
+  end
+
+  logic                                  s2_valid_r;
+  logic         [ DIAG_W-1:0]            s2_diag_r;
+  logic         [PAM_MAX-1:0]            s2_alive_r;
+  logic         [  QAM_W-1:0]            s2_code_r;
+  logic         [        1:0][PAM_W-1:0] s2_p0_r;
+  logic         [        1:0]            s2_up_r;
+  logic         [  PAM_W-1:0]            s2_rank_i_r;
+  logic                                  s2_probe_r;
+  probe_phase_e                          s2_phase_r;
+  logic         [  PAM_W-1:0]            s2_probe_rank_r;
+  cuts_t                                 s2_cuts_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -269,19 +383,40 @@ module jsd_pen
   end
 
   always_ff @(posedge i_clk) begin
-    s2_diag_r   <= level_r[{i_s1_ctx, i_s1_level}].diag;
-    s2_alive_r  <= level_r[{i_s1_ctx, i_s1_level}].alive;
-    s2_code_r   <= level_r[{i_s1_ctx, i_s1_level}].code;
-    s2_p0_r     <= i_s1_slice ? i_s1_p0 : level_r[{i_s1_ctx, i_s1_level}].p0;
-    s2_up_r     <= i_s1_slice ? i_s1_up : level_r[{i_s1_ctx, i_s1_level}].up;
-    s2_rank_i_r <= i_s1_rank_i;
+    s2_diag_r       <= s1_level.diag;
+    s2_alive_r      <= s1_level.alive;
+    s2_code_r       <= s1_level.code;
+    s2_p0_r         <= i_s1_slice ? i_s1_p0 : s1_level.p0;
+    s2_up_r         <= i_s1_slice ? i_s1_up : s1_level.up;
+    s2_rank_i_r     <= i_s1_rank_i;
+    s2_probe_r      <= o_s1_probe;
+    s2_phase_r      <= s1_level.probe.phase;
+    s2_probe_rank_r <= s1_level.probe.rank;
+    s2_cuts_r       <= s1_level.probe.cuts;
   end
 
-  step_t [1:0] s2_step;  // [1] with the visited pair removed
+  // Variant [v] has the probe's cut when v[1] is set and the visited pair
+  // removed when v[0] is set. Without a probe the cut variants repeat the
+  // others.
+  cuts_t                            s2_cut;
+  logic  [        1:0][PAM_MAX-1:0] s2_next_inside;
+  logic  [PAM_MAX-1:0]              s2_cut_alive;
+  step_t [        3:0]              s2_step;
 
   always_comb begin
-    for (int unsigned o = 0; o < 2; o++) begin
-      s2_step[o] = level_step(s2_diag_r, s2_alive_r, s2_code_r, s2_rank_i_r, 1'(o));
+    s2_cut = s2_probe_r ? probe_cut(s2_phase_r, s2_probe_rank_r, s2_cuts_r) : s2_cuts_r;
+    s2_cut_alive = s2_alive_r & inside_mask(s2_diag_r, s2_cut);
+    s2_next_inside[0] = inside_mask(s2_diag_r + 1'b1, s2_cuts_r);
+    s2_next_inside[1] = inside_mask(s2_diag_r + 1'b1, s2_cut);
+    for (int unsigned v = 0; v < 4; v++) begin
+      s2_step[v] = level_step(
+        s2_diag_r,
+        v[1] ? s2_cut_alive : s2_alive_r,
+        s2_code_r,
+        s2_rank_i_r,
+        v[0],
+        s2_next_inside[v[1]]
+      );
     end
   end
 
@@ -289,7 +424,7 @@ module jsd_pen
   logic  [QAM_W-1:0]            s3_code_r;
   logic  [      1:0][PAM_W-1:0] s3_p0_r;
   logic  [      1:0]            s3_up_r;
-  step_t [      1:0]            s3_step_r;
+  step_t [      3:0]            s3_step_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -306,15 +441,15 @@ module jsd_pen
     s3_step_r <= s2_step;
   end
 
-  logic [1:0]            s3_found;
-  logic [1:0][PAM_W-1:0] s3_rank_i;
+  logic [3:0]            s3_found;
+  logic [3:0][PAM_W-1:0] s3_rank_i;
 
   always_comb begin
     logic [PAM_MAX-1:0] open;
-    for (int unsigned o = 0; o < 2; o++) begin
-      open         = open_mask(s3_step_r[o].alive, s3_step_r[o].limit);
-      s3_rank_i[o] = highest_set(open);
-      s3_found[o]  = open != '0;
+    for (int unsigned v = 0; v < 4; v++) begin
+      open         = open_mask(s3_step_r[v].alive, s3_step_r[v].limit);
+      s3_rank_i[v] = highest_set(open);
+      s3_found[v]  = open != '0;
     end
   end
 
@@ -322,9 +457,9 @@ module jsd_pen
   logic [QAM_W-1:0]             s4_code_r;
   logic [      1:0][ PAM_W-1:0] s4_p0_r;
   logic [      1:0]             s4_up_r;
-  logic [      1:0]             s4_found_r;
-  logic [      1:0][ PAM_W-1:0] s4_rank_i_r;
-  logic [      1:0][DIAG_W-1:0] s4_diag_r;
+  logic [      3:0]             s4_found_r;
+  logic [      3:0][ PAM_W-1:0] s4_rank_i_r;
+  logic [      3:0][DIAG_W-1:0] s4_diag_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -340,19 +475,73 @@ module jsd_pen
     s4_up_r     <= s3_up_r;
     s4_found_r  <= s3_found;
     s4_rank_i_r <= s3_rank_i;
-    for (int unsigned o = 0; o < 2; o++) begin
-      s4_diag_r[o] <= s3_step_r[o].diag;
+    for (int unsigned v = 0; v < 4; v++) begin
+      s4_diag_r[v] <= s3_step_r[v].diag;
     end
   end
 
   always_comb begin
-    for (int unsigned o = 0; o < 2; o++) begin
-      o_s4_found[o]  = s4_found_r[o];
-      o_s4_rank_i[o] = s4_rank_i_r[o];
-      o_s4_rank_q[o] = PAM_W'(s4_diag_r[o] - DIAG_W'(s4_rank_i_r[o]));
-      o_s4_pam_i[o]  = rank_to_pam(s4_rank_i_r[o], s4_p0_r[1], s4_up_r[1], s4_code_r);
-      o_s4_pam_q[o]  = rank_to_pam(o_s4_rank_q[o], s4_p0_r[0], s4_up_r[0], s4_code_r);
+    for (int unsigned v = 0; v < 4; v++) begin
+      o_s4_found[v]  = s4_found_r[v];
+      o_s4_rank_i[v] = s4_rank_i_r[v];
+      o_s4_rank_q[v] = PAM_W'(s4_diag_r[v] - DIAG_W'(s4_rank_i_r[v]));
+      o_s4_pam_i[v]  = rank_to_pam(s4_rank_i_r[v], s4_p0_r[1], s4_up_r[1], s4_code_r);
+      o_s4_pam_q[v]  = rank_to_pam(o_s4_rank_q[v], s4_p0_r[0], s4_up_r[0], s4_code_r);
     end
+  end
+
+  // OUTCOME
+  // Both cut variants are formed from the stored state, and the probe's
+  // compare picks one last, so the late compare passes one more mux only.
+  /* verilator lint_off UNUSEDSIGNAL */
+  level_t               upd_level;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic   [ DIAG_W-1:0] upd_diag;
+  logic   [  QAM_W-1:0] upd_code;
+  logic   [PAM_MAX-1:0] upd_alive;
+  logic                 upd_cut;  // the probe cut is made
+  cuts_t  [        1:0] upd_cuts;
+  step_t  [        1:0] upd_step;
+  logic   [        1:0] upd_left_after;
+  probe_t [        1:0] upd_probe_after;  // [1] probe over
+  step_t                upd_pick;
+  logic                 upd_stays;  // on its diagonal
+  logic                 upd_left;
+  probe_t               upd_probe;
+  logic   [ENTRIES-1:0] upd_hit;
+
+  always_comb begin
+    upd_level = level_r[{i_upd_ctx, i_upd_level}];
+    upd_diag  = upd_level.diag;
+    upd_code  = upd_level.code;
+    upd_alive = upd_level.alive;
+    if (i_upd_remove) begin
+      upd_alive[i_upd_rank_i] = 1'b0;
+    end
+
+    upd_cuts[0] = upd_level.probe.cuts;
+    upd_cuts[1] = probe_cut(upd_level.probe.phase, upd_level.probe.rank, upd_level.probe.cuts);
+    for (int unsigned v = 0; v < 2; v++) begin
+      upd_step[v] = level_step(
+        upd_diag,
+        v[0] ? upd_level.alive & inside_mask(
+          upd_diag, upd_cuts[1]
+        ) : upd_level.alive,
+        upd_code,
+        i_upd_rank_i,
+        i_upd_remove,
+        inside_mask(
+          upd_diag + 1'b1, upd_cuts[v])
+      );
+      upd_left_after[v] = upd_step[v].alive != '0;
+      upd_probe_after[v] = probe_step(upd_level.probe, v[0], upd_code);
+    end
+
+    upd_cut   = i_upd_probe && i_upd_probe_over;
+    upd_pick  = upd_step[upd_cut];
+    upd_left  = upd_left_after[upd_cut];
+    upd_stays = upd_pick.diag == upd_diag;
+    upd_probe = i_upd_probe ? upd_probe_after[i_upd_probe_over] : upd_level.probe;
   end
 
   // STATE UPDATE
@@ -374,26 +563,29 @@ module jsd_pen
           level_nxt[e].p0 = i_upd_p0;
           level_nxt[e].up = i_upd_up;
         end
-        if (upd_rest != '0) begin
-          level_nxt[e].alive = upd_alive;
-          level_nxt[e].limit = DIAG_W'(i_upd_rank_i) - 1'b1;
-        end else begin
-          level_nxt[e].alive = upd_next;
-          level_nxt[e].limit = upd_next_diag;
-          level_nxt[e].diag  = upd_next_diag;
-          left_nxt[e]        = !upd_last_diag && (upd_next != '0);
-        end
+        level_nxt[e].diag  = upd_pick.diag;
+        level_nxt[e].alive = upd_pick.alive;
+        level_nxt[e].limit = upd_pick.limit;
+        level_nxt[e].probe = upd_probe;
+        left_nxt[e]        = upd_left;
       end
     end
 
     // Entry wins over an outcome only at another level of the same
     // context, so both can land in one cycle.
     if (i_enter_valid) begin
-      level_nxt[{i_enter_ctx, i_enter_level}].diag  = '0;
-      level_nxt[{i_enter_ctx, i_enter_level}].alive = PAM_MAX'(1);
-      level_nxt[{i_enter_ctx, i_enter_level}].limit = '0;
-      level_nxt[{i_enter_ctx, i_enter_level}].code  = i_enter_code;
-      left_nxt[{i_enter_ctx, i_enter_level}]        = 1'b1;
+      level_nxt[{i_enter_ctx, i_enter_level}].diag           = '0;
+      level_nxt[{i_enter_ctx, i_enter_level}].alive          = PAM_MAX'(1);
+      level_nxt[{i_enter_ctx, i_enter_level}].limit          = '0;
+      level_nxt[{i_enter_ctx, i_enter_level}].code           = i_enter_code;
+      level_nxt[{i_enter_ctx, i_enter_level}].probe.phase    = PROBE_D;
+      level_nxt[{i_enter_ctx, i_enter_level}].probe.lo       = '0;
+      level_nxt[{i_enter_ctx, i_enter_level}].probe.t        = '0;
+      level_nxt[{i_enter_ctx, i_enter_level}].probe.rank     = PAM_W'((1 << i_enter_code) >> 1);
+      level_nxt[{i_enter_ctx, i_enter_level}].probe.cuts.m_d = DIAG_W'(1 << i_enter_code);
+      level_nxt[{i_enter_ctx, i_enter_level}].probe.cuts.m_i = DIAG_W'(1 << i_enter_code);
+      level_nxt[{i_enter_ctx, i_enter_level}].probe.cuts.m_q = DIAG_W'(1 << i_enter_code);
+      left_nxt[{i_enter_ctx, i_enter_level}]                 = 1'b1;
     end
 
     if (i_clear_valid) begin
@@ -431,8 +623,12 @@ module jsd_pen
   // keeps a pair after it.
   a_next_pair_matches_outcome :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (s4_valid_r && i_upd_valid) |-> o_s4_found[i_upd_remove] == (upd_rest != '0
-      || (!upd_last_diag && upd_next != '0)));
+      (s4_valid_r && i_upd_valid) |-> o_s4_found[{upd_cut, i_upd_remove}] == upd_left);
+
+  a_no_probe_no_cut :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (s4_valid_r && i_upd_valid && !i_upd_probe) |-> o_s4_found[3:2] == o_s4_found[1:0]
+      && o_s4_rank_i[3:2] == o_s4_rank_i[1:0] && o_s4_rank_q[3:2] == o_s4_rank_q[1:0]);
 
   a_enter_other_level :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -457,6 +653,66 @@ module jsd_pen
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_upd_valid |-> DIAG_W'(i_upd_rank_i) <= level_r[{i_upd_ctx, i_upd_level}].limit);
 
+  // LOOK-AHEAD
+  a_visited_inside_cuts :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_upd_valid |-> inside_mask(
+      upd_diag, upd_cuts[0]
+  ) [i_upd_rank_i]);
+
+  a_sel_inside_cuts :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (left_r[{i_sel_ctx, i_sel_level}] && o_sel_found) |-> inside_mask(
+      sel.diag, sel.probe.cuts
+  ) [sel_rank_i]);
+
+  a_probe_on_grid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_s1_probe |-> DIAG_W'(s1_level.probe.rank) < DIAG_W'(1 << s1_level.code)
+      && DIAG_W'(s1_level.probe.rank) > DIAG_W'(s1_level.probe.lo)
+      && DIAG_W'(s1_level.probe.rank) < phase_cut(
+      s1_level.probe.phase, s1_level.probe.cuts
+  ));
+
+  a_probe_not_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_upd_valid && i_upd_probe) |-> !i_upd_slice && upd_level.probe.phase != PROBE_DONE);
+
+  // Within one entry the cuts and hi only fall and lo only rises, and the
+  // phase moves only forward. Every phase starts its own bounds.
+  a_cuts_fall :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_upd_valid |-> upd_probe.cuts.m_d <= upd_cuts[0].m_d && upd_probe.cuts.m_i <= upd_cuts[0].m_i
+      && upd_probe.cuts.m_q <= upd_cuts[0].m_q);
+
+  a_phase_forward :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_upd_valid |-> upd_probe.phase >= upd_level.probe.phase);
+
+  a_bounds_narrow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_upd_valid && upd_probe.phase == upd_level.probe.phase) |-> upd_probe.lo
+      >= upd_level.probe.lo && phase_cut(
+      upd_probe.phase, upd_probe.cuts
+  ) <= phase_cut(
+      upd_level.probe.phase, upd_level.probe.cuts
+  ));
+
+  // In phases D, I and Q lo is below hi, since the phase moves on at lo = hi.
+  for (genvar e = 0; e < ENTRIES; e++) begin : g_probe_bounds
+    a_probe_lo_below_hi :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (left_r[e] && level_r[e].probe.phase != PROBE_DONE) |-> DIAG_W'(level_r[e].probe.lo) + 1'b1
+        < phase_cut(
+        level_r[e].probe.phase, level_r[e].probe.cuts
+    ));
+
+    a_alive_inside_cuts :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        left_r[e] |-> (level_r[e].alive & ~inside_mask(
+        level_r[e].diag, level_r[e].probe.cuts
+    )) == '0);
+  end
+
 `ifndef SYNTHESIS
   // Removed pairs are tracked apart from the alive masks and the limits, so
   // a pair that came back on the same diagonal would be seen.
@@ -470,7 +726,7 @@ module jsd_pen
     end else begin
       for (int unsigned e = 0; e < ENTRIES; e++) begin
         if (upd_hit[e]) begin
-          if (upd_rest == '0) begin
+          if (!upd_stays) begin
             removed_r[e] <= '0;
           end else if (i_upd_remove) begin
             removed_r[e][i_upd_rank_i] <= 1'b1;
@@ -504,7 +760,7 @@ module jsd_pen
     logic stepped;  // outcome moved this entry to its next diagonal
     logic off_grid;
 
-    assign stepped = upd_hit[e] && upd_rest == '0
+    assign stepped = upd_hit[e] && !upd_stays
         && !(i_enter_valid && e == int'({i_enter_ctx, i_enter_level}));
     assign off_grid = (level_r[e].alive & ~grid_mask(level_r[e].diag, level_r[e].code)) != '0;
 
