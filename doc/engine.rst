@@ -663,3 +663,118 @@ Known weaknesses
 * Four contexts of one engine that end close together with long results
   queue at the result buffer, as described under Contexts. The 29-cycle
   worst case was worked out by hand, and no proof covers six-beat results.
+
+Look-ahead in the enumerator
+----------------------------
+
+Every level of ``jsd_pen`` carries the bisection of the specification
+(section "Look-ahead") beside its staircase. The engine asks for a probe in
+S1 of each horizontal visit of a job with ``lookahead`` set
+(``i_s1_probe``). The pen answers in the same cycle with ``o_s1_probe`` and
+the zig-zag levels of the probe pair, and the engine returns the probe's
+compare with the outcome of the visit in S4 (``i_upd_probe``,
+``i_upd_probe_over``). With ``i_s1_probe`` held low no probe is made, every
+cut stays at L, and the enumerator works as it did before the look-ahead.
+
+State per level
+~~~~~~~~~~~~~~~
+
+===============  =====  ======================================================
+field            bits   contents
+===============  =====  ======================================================
+``phase``        2      ``PROBE_D``, ``PROBE_I``, ``PROBE_Q`` or ``PROBE_DONE``
+``lo``           6      lower bound of the bisection
+``t``            6      result of phase D
+``rank``         6      rank d of the next probe
+``m_d``          7      diagonal cut m_D, L when nothing is cut
+``m_i``          7      in-phase limit m_I
+``m_q``          7      quadrature limit m_Q
+===============  =====  ======================================================
+
+We keep no hi. In every phase hi equals the cut of that phase less one,
+because both start at L-1 and L and a probe over sets both from d, so the
+bisection takes its upper bound from the cut and d = (lo + hi + 1) >> 1
+becomes (lo + m) >> 1.
+
+* The rank of the next probe is worked out when the state is written. S1
+  only reads it and turns it into levels with the stored slice and
+  direction, which a level has by its first horizontal visit. The pair is
+  (d, d), (d, 0) or (0, d) by phase, and rank 0 is the slice itself.
+* Entry sets phase D, lo = 0, the rank to L/2 and the three cuts to L
+  together with the staircase. Like the rest of the level, the fields carry
+  no reset and have a meaning only while the level's pairs-left flag is set.
+* A probe update chains the phase moves in one write, so a stored level in
+  phase D, I or Q always has lo < hi and a probe strictly between them.
+* The alive mask of the current diagonal always lies inside the cuts. The
+  update that makes a cut applies it to that mask, and every new diagonal
+  is cleared outside the cuts. The staircase step alone would keep
+  (m_D, m_D), whose two lower neighbours are inside the diagonal cut, and
+  (m_I, 0) and (0, m_Q), whose second neighbours are off the grid. The
+  open mask, the selection of the pair above and the pairs-left flag
+  therefore need nothing new, and a cut that empties a level clears its
+  flag in the update that makes it.
+
+Outcome variants
+~~~~~~~~~~~~~~~~
+
+The next pair of the visited level depends on two compares of S4: the
+visited pair against the level radius, which removes it, and the probe,
+which can make a cut. The pen forms the step of the level for all four
+outcomes and the engine picks one with the index {probe cut made, pair
+removed}.
+
+=======  =========  =======  ================================================
+variant  probe cut  removed  formed
+=======  =========  =======  ================================================
+0        no         no       step in S2, highest-set search in S3, ranks and
+                             levels in S4
+1        no         yes      as variant 0
+2        yes        no       as variant 0, from the alive mask with the
+                             probe's cut and the next diagonal inside it
+3        yes        yes      as variant 2
+=======  =========  =======  ================================================
+
+S2 forms the cuts that the probe would make from the registered phase and
+rank, one mask of the current diagonal with them, and the masks of the next
+diagonal inside the old and the new cuts. A visit without a probe gives
+variants 2 and 3 equal to 0 and 1, which the pen asserts.
+
+The state written in S4 still comes from the stored level and the outcome
+ports, so a checker can apply an outcome in the selection cycle as before.
+Both cut variants of the step and both outcomes of the bisection are formed
+from the stored level, and the probe's compare picks among them after the
+removal has entered, which adds one 2-to-1 select to the path from the S4
+compare into the level state.
+
+Stage budget
+~~~~~~~~~~~~
+
+The look-ahead adds no add wider than 8 bits to any stage of the pen, and
+the selection of the pair above (``o_sel_*``) reads no look-ahead field.
+
+* S1: the level read that S2 already takes, a select of the probe rank by
+  phase and two rank-to-level conversions of 6 bits. The engine's digit
+  recode follows.
+* S2: two 8-bit subtractions per mask for the cut edges, a constant compare
+  per position, and four staircase steps side by side instead of two. Each
+  step is still a compare per position, a 64-bit OR and two mask ANDs.
+* S3: four highest-set searches of six select levels instead of two.
+* S4: eight rank-to-level conversions instead of four. The state write
+  adds the bisection (a 7-bit sum and compare, and a halving) beside the
+  staircase steps, and the select by the probe's compare at the end.
+
+The level state grows by 41 bits, or 1,312 flops for the 32 levels of an
+engine. The S2 copies of the probe state and the two extra variants of S3
+and S4 add 214 flops.
+
+Synthesized alone (``make synth-units UNIT=jsd_pen``), the pen has 29,561
+cells and 4,931 registers, against 18,982 and 3,409 for the same run on
+the pen without the look-ahead. The run alone gives every port 40% of the
+period, so its worst paths run from port to port (the selection into
+``o_sel_rank_q``, -579.0 ps, and -473.5 ps without the look-ahead) and say
+little about the engine, where these ports are registers or short paths.
+Its paths into the level state from the outcome index (``i_upd_ctx``) lost
+260 ps, from the cut masks of the current diagonal that now sit between
+the level read and the staircase step, while the paths from the probe's
+compare end with +501.3 ps. The engine has not been synthesized with the
+look-ahead.
