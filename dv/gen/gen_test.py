@@ -30,13 +30,23 @@ A scenario is a text file, one statement per line, '#' starts a comment.
     llr_shift from the noise, 1 LLR LSB = 0.5 natural units; with
     ``sigma2inv=per_sc`` every subcarrier gets its own noise level and value),
     ``edge=zero_col|weak_col|corner`` (column 0 of group 0 zero, column 0 of
-    group 0 at +-1, or symbols on the constellation corners).
+    group 0 at +-1, or symbols on the constellation corners), and the
+    model's ``lookahead=0|1``.
     Addresses are chosen by the generator unless given (h, y, o).
     ``count=N`` gives N jobs of the same fields, each with its own draws.
-``random [count=N] [max_nt=K] [max_nsc=S]``
+``job same=K [lookahead=0|1] [budget=B] [out=MODE] [clip=C] [irq=I]``
+    A job on the H and y regions of the earlier job K (counted from 0 in
+    scenario order), so it detects the same vectors, with only the given
+    fields changed and an output region of its own. When the two differ only
+    in ``lookahead`` and the budget is unbounded, the generator requires the
+    model to give both the same output and the look-ahead job no more visits
+    in any vector. The visits of both are printed.
+``random [count=N] [max_nt=K] [max_nsc=S] [lookahead=0|1|mix]``
     N good jobs (default 8) of random shape, orders, mode, budget, clip,
     reuse, SNR and noise mode, with Nt up to K (default 4) and up to S
-    subcarriers (default 16).
+    subcarriers (default 16). ``lookahead`` sets the bit of every job, or
+    draws it for each job with ``mix``. Without it the bit stays clear and
+    nothing more is drawn.
 ``bad RULE [KEY=VALUE ...]``
     A descriptor that breaks one rule, built from a small good one. RULE is
     one of BAD_RULES below.
@@ -233,6 +243,9 @@ STREAM_COVER_POINTS = ("inflight", "aborted", "apb_waits", "null_close", "in_sta
                        "out_stalls", "reset_in_busy", "reset_out_busy", "held_in_reset",
                        "reset_access_held", "reset_access_waiting", "end_run", "end_run_checked")
 MALFORM_KINDS = ("kind", "sc", "early", "late", "missing", "extra")
+# Fields a same= job may change, with their names in the model's descriptor
+SAME_FIELDS = {"lookahead": "lookahead", "budget": "budget", "out": "out_mode", "clip": "clip",
+               "irq": "irq"}
 Y_RMS = 4096  # rms of y per component, 18 dB below full scale
 
 # Each bad rule edits the fields of a small good descriptor.
@@ -375,6 +388,7 @@ class Job:
         self.error_line = None
         self.may_abort = False
         self.result = None
+        self.same_as = None       # earlier job whose vectors it detects again
 
     @property
     def desc(self):
@@ -408,6 +422,7 @@ class Generator:
         self.check_pairs = False
         self.counters_exact = True
         self.exhaustive_vectors = 0
+        self.notes = []           # printed by main
         self.covers = []
         self.valid_gap = 20
         self.first_reset = None
@@ -427,6 +442,8 @@ class Generator:
     # JOBS
     def good_job(self, fields, seq):
         keys = dict(token.split("=", 1) for token in fields)
+        if "same" in keys:
+            return self.same_job(keys, seq)
         snr = float(keys.pop("snr", "12"))
         edge = keys.pop("edge", None)
         sigma_text = keys.get("sigma2inv", "auto")
@@ -510,7 +527,7 @@ class Generator:
             raise ScenarioError(f"job {seq}: descriptor is bad: {bad_reasons(words, self.build)}")
         return Job(seq, words, False)
 
-    def random_fields(self, max_nt, max_nsc):
+    def random_fields(self, max_nt, max_nsc, lookahead=None):
         """Fields of a random good job. Unbounded budgets only where the
         exhaustive check can follow."""
         rng = self.rng
@@ -530,7 +547,33 @@ class Generator:
                   f"irq={rng.randint(0, 1)}"]
         if rng.random() < 0.3:
             fields.append("sigma2inv=per_sc")
+        if lookahead == "mix":
+            fields.append(f"lookahead={rng.randint(0, 1)}")
+        elif lookahead is not None:
+            fields.append(f"lookahead={int(lookahead)}")
         return fields
+
+    def same_job(self, keys, seq):
+        """A job on the regions of an earlier good job, with a few fields changed."""
+        base_index = int(keys.pop("same"))
+        if not 0 <= base_index < seq or self.jobs[base_index].bad:
+            raise ScenarioError(f"job {seq}: same={base_index} is not an earlier good job")
+        unknown = set(keys) - set(SAME_FIELDS)
+        if unknown:
+            raise ScenarioError(f"job {seq}: same= takes only {', '.join(SAME_FIELDS)}, not "
+                                f"{', '.join(sorted(unknown))}")
+        base = self.jobs[base_index]
+        desc = decode_descriptor(base.words)
+        changed = Descriptor.from_text(" ".join(f"{key}={value}" for key, value in keys.items()))
+        for key in keys:
+            setattr(desc, SAME_FIELDS[key], getattr(changed, SAME_FIELDS[key]))
+        desc.o_addr = self.o_alloc.take(desc.out_bytes)
+        words = desc.to_words()
+        if is_bad(words, self.build):
+            raise ScenarioError(f"job {seq}: descriptor is bad: {bad_reasons(words, self.build)}")
+        job = Job(seq, words, False)
+        job.same_as = base_index
+        return job
 
     def bad_job(self, rule, fields, seq):
         if rule not in BAD_RULES:
@@ -567,6 +610,42 @@ class Generator:
             raise ScenarioError(f"job {job.seq}: model gave {len(result.out_bytes)} output bytes")
         if desc.budget is None:
             self.check_exhaustive(job)
+        if job.same_as is not None:
+            self.compare_same(job)
+
+    def compare_same(self, job):
+        """Print the visits of a job and of the job whose vectors it repeats.
+
+        Both are run without a kill. A look-ahead that only removes pairs over
+        the radius leaves an unbounded search with the same result and no more
+        visits, so a model that breaks that is refused.
+        """
+        base = self.jobs[job.same_as]
+        ours = run_job(job.words, self.mem.read, build=self.build)
+        theirs = run_job(base.words, self.mem.read, build=self.build)
+        ours_desc, base_desc = job.desc, base.desc
+        visits = [v.visits for v in ours.vectors]
+        base_visits = [v.visits for v in theirs.vectors]
+        differ = sum(a.result.symbols != b.result.symbols or a.result.lam_ml != b.result.lam_ml
+                     for a, b in zip(ours.vectors, theirs.vectors))
+        self.notes.append(f"job {job.seq} (lookahead {ours_desc.lookahead}) against job {base.seq} "
+                          f"(lookahead {base_desc.lookahead}): {sum(visits)} against "
+                          f"{sum(base_visits)} visits, {differ} of {len(visits)} vectors with "
+                          "another decision or metric")
+        only_lookahead = (ours_desc.lookahead != base_desc.lookahead
+                          and ours_desc.budget is None and base_desc.budget is None
+                          and ours_desc.out_mode == base_desc.out_mode
+                          and ours_desc.clip == base_desc.clip)
+        if not only_lookahead:
+            return
+        if ours.out_bytes != theirs.out_bytes:
+            raise ScenarioError(f"job {job.seq}: the model's output differs from job {base.seq}'s "
+                                "with only lookahead changed at an unbounded budget")
+        on, off = (visits, base_visits) if ours_desc.lookahead else (base_visits, visits)
+        more = [sc for sc, (a, b) in enumerate(zip(on, off)) if a > b]
+        if more:
+            raise ScenarioError(f"job {job.seq}: the model makes more visits with lookahead at "
+                                f"an unbounded budget, subcarriers {more}")
 
     def check_exhaustive(self, job):
         for vector in job.result.vectors:
@@ -729,9 +808,12 @@ class Generator:
                     self.jobs.append(self.bad_job(words[1], words[2:], len(self.jobs)))
                 elif words[0] == "random":
                     keys = dict(token.split("=", 1) for token in words[1:])
+                    if keys.get("lookahead", "0") not in ("0", "1", "mix"):
+                        raise ScenarioError("random takes lookahead=0, 1 or mix")
                     for _ in range(int(keys.get("count", "8"))):
                         fields = self.random_fields(int(keys.get("max_nt", "4")),
-                                                    int(keys.get("max_nsc", "16")))
+                                                    int(keys.get("max_nsc", "16")),
+                                                    keys.get("lookahead"))
                         self.jobs.append(self.good_job(fields, len(self.jobs)))
                 elif words[0] in ("rderr", "wrerr"):
                     if self.build != "mm":
@@ -1127,6 +1209,8 @@ def main():
     jobs = len(generator.jobs)
     print(f"gen_test: {output}: {jobs} jobs, {generator.exhaustive_vectors} vectors checked "
           f"against the exhaustive search")
+    for note in generator.notes:
+        print(f"gen_test: {note}")
     return 0
 
 

@@ -146,7 +146,8 @@ module jsd_tb_cover
 
   covergroup cg_job with function sample(int unsigned nt, bit nr_above, bit mixed,
                                          budget_e budget, int unsigned reuse, bit short_group,
-                                         sigma_e sigma, bit hard, bit irq_request);
+                                         sigma_e sigma, bit hard, bit irq_request,
+                                         bit lookahead);
     cp_nt: coverpoint nt {
       bins nt[] = {[1:8]};
     }
@@ -187,7 +188,12 @@ module jsd_tb_cover
       bins quiet = {0};
       bins request = {1};
     }
+    cp_lookahead: coverpoint lookahead {
+      bins plain = {0};
+      bins probe = {1};
+    }
     x_nt_out: cross cp_nt, cp_out;
+    x_lookahead_budget: cross cp_lookahead, cp_budget;
   endgroup
 
   covergroup cg_stream with function sample(int unsigned qam);
@@ -331,7 +337,7 @@ module jsd_tb_cover
       stream_cg.sample(w3[4*s +: 4]);
     end
     job_cg.sample(nt, nr > nt, mixed, budget_kind, reuse, reuse != 0 && nsc % reuse != 0, sigma,
-                  w0[8], w0[10]);
+                  w0[8], w0[10], w0[11]);
   endfunction
 
   // AXI
