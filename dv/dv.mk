@@ -289,7 +289,9 @@ $(call top_test,top_one_engine,$(DV_CASES)/back_to_back.scn,,ENGINES=1)
 DV_STREAM_SHARED := smoke_2x2_hard smoke_2x2_llr nt1_qam4 nt1_qam16_nr4 nt2_qam16_b32_r4 \
 	nt2_nr4_mixed_bnt nt2_unbounded sigma_per_sc back_to_back abort_mid reset_mid singular \
 	corner_4096 bound_small_budget workload_4x4_16 workload_3x3_64 csr_basic ring_wrap \
-	many_jobs_1x1 abort_full reset_full sweep_nt random_mix first_reset_short reset_ring_access
+	many_jobs_1x1 abort_full reset_full sweep_nt random_mix first_reset_short reset_ring_access \
+	lookahead_4x4_16 lookahead_3x3_64 lookahead_alternate lookahead_mixed_nt8 lookahead_budget_nt \
+	lookahead_corner_4096 lookahead_abort lookahead_random
 $(foreach c,$(DV_STREAM_SHARED),$(call stream_test,stream_$(c),$(DV_CASES)/$(c).scn))
 $(foreach c,$(filter-out malformed,$(basename $(notdir $(wildcard $(DV_STREAM_CASES)/*.scn)))), \
 	$(call stream_test,stream_$(c),$(DV_STREAM_CASES)/$(c).scn))
