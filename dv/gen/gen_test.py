@@ -124,6 +124,11 @@ A scenario is a text file, one statement per line, '#' starts a comment.
     awready and wready low (the default), b keeps write responses back. In the
     stream build tready of the output is held low. The latency bound is not
     checked for a vector whose window up to its bound meets a held cycle.
+``need_reentry_cut N``
+    At least N vectors of the test's look-ahead jobs must have their ML path
+    through a pair that an earlier entry of the same level had cut, by the
+    model's trace. Such a vector needs the cuts reset at every entry of a
+    level. The generator fails otherwise, so the test keeps the case.
 ``check_pairs``
     Also read PAIRS at every wait where VECTORS is read and compare it with the
     node pairs the model visited for the jobs checked since reset.
@@ -216,6 +221,7 @@ from jsd_model import (QAM_BITS, STAT_ABORTED, STAT_BUS_ERR, STAT_DONE, STAT_SIN
                        Descriptor, bad_reasons, decode_descriptor, is_bad, run_job,
                        stream_consume, stream_input_beats, stream_output_beats)
 from jsd_exhaustive import fixed_point_exhaustive  # noqa: E402
+from jsd_search import search  # noqa: E402
 
 # REGISTERS
 REG_ID = 0x000
@@ -372,6 +378,42 @@ def llr_scaling(n0_values):
     return shift, sigmas
 
 
+# LOOK-AHEAD CUTS ACROSS ENTRIES
+
+def outside_cuts(cuts, rank_i, rank_q):
+    cut_d, cut_i, cut_q = cuts
+    return not (rank_i < cut_i and rank_q < cut_q and (rank_i < cut_d or rank_q < cut_d))
+
+
+def ml_path_through_stale_cut(traced, counts):
+    """Whether the ML path has a pair outside the cuts of earlier entries of its level.
+
+    counts is the PAM level count of each level, level 1 first. The cuts of
+    every earlier entry are merged by their minimum, which is what a level
+    would hold if its cuts outlived its entries.
+    """
+    nt = len(counts)
+    current = {nt: [counts[nt - 1]] * 3}
+    earlier = {k: [counts[k - 1]] * 3 for k in range(1, nt + 1)}
+    path = {}  # level -> (levels, pair outside the earlier cuts)
+    for visit in traced.trace:
+        k = visit.level
+        if visit.probe is not None and visit.probe_over:
+            slot = {"D": 0, "I": 1, "Q": 2}[visit.probe_phase]
+            current[k][slot] = visit.probe[0] if slot < 2 else visit.probe[1]
+        stale = outside_cuts(earlier[k], visit.rank_i, visit.rank_q)
+        if visit.outcome == "descend":
+            path[k] = (visit.levels, stale)
+            if k - 1 in current:
+                earlier[k - 1] = [min(a, b) for a, b in zip(earlier[k - 1], current[k - 1])]
+            current[k - 1] = [counts[k - 2]] * 3
+        elif visit.outcome == "leaf":
+            full = [(visit.levels, stale)] + [path[level] for level in range(2, nt + 1)]
+            if [tuple(levels) for levels, _ in full] == [tuple(x) for x in traced.x_levels]:
+                return any(flag for _, flag in full)
+    return False
+
+
 # SCENARIO
 
 class Job:
@@ -420,6 +462,8 @@ class Generator:
         self.vectors_done = 0
         self.pairs_done = 0
         self.check_pairs = False
+        self.need_reentry_cut = 0
+        self.reentry_cuts = 0
         self.counters_exact = True
         self.exhaustive_vectors = 0
         self.notes = []           # printed by main
@@ -626,12 +670,14 @@ class Generator:
         ours_desc, base_desc = job.desc, base.desc
         visits = [v.visits for v in ours.vectors]
         base_visits = [v.visits for v in theirs.vectors]
-        differ = sum(a.result.symbols != b.result.symbols or a.result.lam_ml != b.result.lam_ml
-                     for a, b in zip(ours.vectors, theirs.vectors))
-        self.notes.append(f"job {job.seq} (lookahead {ours_desc.lookahead}) against job {base.seq} "
-                          f"(lookahead {base_desc.lookahead}): {sum(visits)} against "
-                          f"{sum(base_visits)} visits, {differ} of {len(visits)} vectors with "
-                          "another decision or metric")
+        decisions = sum(a.result.symbols != b.result.symbols or a.result.lam_ml != b.result.lam_ml
+                        for a, b in zip(ours.vectors, theirs.vectors))
+        records = sum(a.record != b.record for a, b in zip(ours.vectors, theirs.vectors))
+        probes = sum(v.result.probes for v in ours.vectors)
+        self.notes.append(f"job {job.seq} (lookahead {ours_desc.lookahead}, {probes} probes) against "
+                          f"job {base.seq} (lookahead {base_desc.lookahead}): {sum(visits)} against "
+                          f"{sum(base_visits)} visits, of {len(visits)} vectors {decisions} with "
+                          f"another decision or metric and {records} with another output record")
         only_lookahead = (ours_desc.lookahead != base_desc.lookahead
                           and ours_desc.budget is None and base_desc.budget is None
                           and ours_desc.out_mode == base_desc.out_mode
@@ -664,6 +710,20 @@ class Generator:
                     f"metric {vector.result.lam_ml}, exhaustive {reference.symbols} metric "
                     f"{reference.lam_ml}")
             self.exhaustive_vectors += 1
+
+    def count_reentry_cuts(self, job):
+        """Vectors of a look-ahead job whose ML path runs through a stale cut."""
+        desc = job.desc
+        if job.bad or not desc.lookahead:
+            return 0
+        found = 0
+        for vector in job.result.vectors:
+            R = job.result.matrices[vector.group].R
+            traced = search(R, vector.ybar, vector.qam_per_level, desc.budget, desc.hard,
+                            vector.clip_metric, vector.perm, trace=True, lookahead=True)
+            counts = [pam_count(code) for code in vector.qam_per_level]
+            found += ml_path_through_stale_cut(traced, counts)
+        return found
 
     def estimate_cycles(self, job):
         if job.bad or job.result is None:
@@ -912,6 +972,8 @@ class Generator:
                 self.emit(" ".join(words[1:]))
             elif command == "check_pairs":
                 self.check_pairs = True
+            elif command == "need_reentry_cut":
+                self.need_reentry_cut = int(words[1])
             elif command == "stall":
                 try:
                     self.emit(self.stall(dict(token.split("=", 1) for token in words[1:])))
@@ -971,6 +1033,13 @@ class Generator:
         self.wait_all()
         if self.held:
             raise ScenarioError("input held back by defer is never sent")
+        if self.need_reentry_cut:
+            self.reentry_cuts = sum(self.count_reentry_cuts(job) for job in self.jobs)
+            self.notes.append(f"{self.reentry_cuts} vectors with the ML path through a pair "
+                              "that an earlier entry of its level cut")
+            if self.reentry_cuts < self.need_reentry_cut:
+                raise ScenarioError(f"{self.reentry_cuts} vectors with the ML path through a stale "
+                                    f"cut, {self.need_reentry_cut} needed")
         self.out.extend(self.covers)
         self.emit("end")
         self.out[timeout_at] = f"timeout {2 * self.cycles + 50000:x}"
