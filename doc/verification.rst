@@ -382,7 +382,50 @@ test                           checks
                                read address, rung 0 to 300 cycles after a 1x8
                                reuse-255 job whose y takes the read credits, at
                                a fixed read latency of 200 (below)
+``top_lookahead_4x4_16``       look-ahead at 4x4 16-QAM LLR, budget 32 at 12
+                               and 6 dB and unbounded at 12 and 0 dB, with
+                               ``PAIRS`` against the model's visits
+``top_lookahead_3x3_64``       look-ahead at 3x3 64-QAM, unbounded, hard at 12
+                               and 0 dB and LLR at 6 dB, every vector also
+                               against the exhaustive search, with ``PAIRS``
+``top_lookahead_alternate``    ten jobs in one doorbell, the look-ahead off
+                               and on in turn over the same vectors (below),
+                               budgets 16, 32 and unbounded, with ``PAIRS``
+``top_lookahead_mixed_nt8``    look-ahead at Nt 8 with mixed orders per
+                               stream, budgets 64, 256 and 1024, 1/σ² per
+                               subcarrier, then the first job again without
+                               it, with ``PAIRS``
+``top_lookahead_budget_nt``    look-ahead with budgets of Nt, where no probe
+                               is made, and of Nt + 1 and Nt + 2, over Nt 1 to
+                               8, with ``PAIRS``
+``top_lookahead_corner_4096``  look-ahead with 4096-QAM corner symbols at Nt
+                               1 and 2, unbounded and budget 64, with
+                               ``PAIRS``
+``top_lookahead_abort``        abort after 40 dispatches of three look-ahead
+                               jobs, one of them unbounded at 3 dB, then a
+                               new look-ahead job
+``top_lookahead_kill``         a y read error in the middle of the second of
+                               three look-ahead jobs, the others checked
+                               bit-exact
+``top_lookahead_random``       20 look-ahead jobs of random shape in two
+                               doorbells, the bit drawn per job in the first,
+                               with ``PAIRS``
+``top_lookahead_util_4x4_16``  engine utilization of at least 90% with the
+                               look-ahead on, at the point and window of
+                               ``top_util_4x4_16``
 =============================  ===============================================
+
+The look-ahead tests set the descriptor's ``lookahead`` bit with
+``lookahead=1`` on a job line, and every expected value comes from the
+model's look-ahead search. A job line ``same=K`` makes a job on the H and y
+regions of the earlier job K, so it detects the same vectors with a few
+fields changed (``lookahead``, ``budget``, ``out``, ``clip``, ``irq``) and
+writes to its own region. Where the two jobs differ only in the bit and the
+budget is unbounded, the generator refuses a model that gives them different
+outputs or makes more visits with the look-ahead in any vector, and it
+prints the visits of both jobs in every case. ``PAIRS`` is read at every
+wait of a test without a kill, as with ``check_pairs``, and must equal the
+sum of the model's visits, in which a probe does not count.
 
 Steady vector rate at reuse 1
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1473,6 +1516,18 @@ test                           checks
                                (seeds 1 and 2) and from all ones
 ``stream_reset_ring_access``   the reset falls during ring window accesses,
                                as ``top_reset_ring_access``
+``stream_lookahead_<case>``    the mm look-ahead scenarios but the kill and
+                               the utilization (``4x4_16``, ``3x3_64``,
+                               ``alternate``, ``mixed_nt8``, ``budget_nt``,
+                               ``corner_4096``, ``abort`` and ``random``),
+                               with the sink's ``tready`` low one cycle in four
+``stream_lookahead_kill``      a wrong subcarrier on input beat 40 of the
+                               second of three look-ahead jobs, the others
+                               checked bit-exact
+``stream_lookahead_util_*``    engine utilization with the look-ahead on, at
+                               the point of ``stream_util_4x4_16``
+                               (``_4x4_16``), listed as known for the same
+                               input limit
 =============================  ===============================================
 
 Status
