@@ -387,7 +387,9 @@ test                           checks
                                ``PAIRS`` against the model's visits
 ``top_lookahead_3x3_64``       look-ahead at 3x3 64-QAM, unbounded, hard at 12
                                and 0 dB and LLR at 6 dB, every vector also
-                               against the exhaustive search, with ``PAIRS``
+                               against the exhaustive search, with ``PAIRS``,
+                               and at least one vector whose ML path crosses
+                               a cut of an earlier entry of its level (below)
 ``top_lookahead_alternate``    ten jobs in one doorbell, the look-ahead off
                                and on in turn over the same vectors (below),
                                budgets 16, 32 and unbounded, with ``PAIRS``
@@ -426,6 +428,23 @@ outputs or makes more visits with the look-ahead in any vector, and it
 prints the visits of both jobs in every case. ``PAIRS`` is read at every
 wait of a test without a kill, as with ``check_pairs``, and must equal the
 sum of the model's visits, in which a probe does not count.
+
+A level's cuts belong to one entry of the level. A scenario line
+``need_reentry_cut N`` makes the generator trace every look-ahead vector in
+the model, follow the cuts of each entry, and count the vectors whose ML
+path runs through a pair outside the cuts that the earlier entries of its
+level had left. Generation fails below N, so the case stays in the test
+whatever the draws. With the seed of the list, ``top_lookahead_3x3_64`` has
+two such vectors (job 1, subcarriers 4 and 7). In a scratch copy of the
+model whose levels kept their cuts across entries, subcarrier 4 came out
+with another hard decision and subcarrier 7 did not.
+
+The generator prints, for every ``same=`` job, the probes of the job and the
+visits and differing output records of both jobs. In
+``top_lookahead_alternate`` the look-ahead changed 8 of the 24 LLR records
+at budget 32, with 491 probes, and cut the visits of the unbounded jobs from
+2834 to 2730 (3x3 64-QAM) and from 6916 to 6480 (4x4 16-QAM) with the same
+outputs.
 
 Steady vector rate at reuse 1
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -833,6 +852,8 @@ budget Nt, 32, 1024 and unbounded          ``cg_job.cp_budget``                s
 reuse 1, 4 and a short last group          ``cg_job.cp_reuse``,                scenarios
                                            ``cg_job.cp_short_group``
 1/σ² per job, per subcarrier and 0         ``cg_job.cp_sigma``                 scenarios
+look-ahead off and on, every budget kind   ``cg_job.x_lookahead_budget``       scenarios
+                                                                               (``top_lookahead_*``)
 every status flag and interrupt bit        ``cg_status``, ``cg_irq_status``,   status and ``IRQ_STATUS`` checks
                                            ``cg_irq_line``
 abort and reset with every context full    ``cg_kill.x_kind_fill``             ``top_abort_full``,
