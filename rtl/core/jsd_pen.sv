@@ -336,7 +336,7 @@ module jsd_pen
   // steps it for the four outcomes, S3 searches for the next pair of each
   // step and S4 gives its zig-zag levels. The state written in S4 comes
   // from the outcome ports, which the engine drives with the same ranks.
-  // Not every field of a level is read in S1 or in the outcome.
+  // The limit of the visited level is read by neither S1 nor the outcome.
   /* verilator lint_off UNUSEDSIGNAL */
   level_t s1_level;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -493,6 +493,8 @@ module jsd_pen
   // OUTCOME
   // Both cut variants are formed from the stored state, and the probe's
   // compare picks one last, so the late compare passes one more mux only.
+  // The outcome takes the slice from its ports and never reads the stored
+  // slice, direction or limit.
   /* verilator lint_off UNUSEDSIGNAL */
   level_t               upd_level;
   /* verilator lint_on UNUSEDSIGNAL */
