@@ -1,7 +1,7 @@
 #!/usr/bin/env python3
 """Write search vectors and their expected results for the engine testbench.
 
-Usage: dump_eng.py OUT [--seed N] [--count N] [--check]
+Usage: dump_eng.py OUT [--seed N] [--count N] [--check] [--lookahead off|alternate|on]
 
 The file holds one record per vector. Every line starts with a one-letter
 tag, and every number is hexadecimal without a prefix. Values per level go
@@ -9,6 +9,8 @@ level 1 first. The lines of one record come in this order:
 
   v NT HARD UNBOUNDED BUDGET C   header; BUDGET is 0 when UNBOUNDED is 1,
                                  C is the metric clip of the vector
+  o LOOKAHEAD                    1 when the search makes the look-ahead
+                                 probe, the descriptor bit of the same name
   a P0 ... P(nt-1)               perm, the stream at level k+1 in position k
   k Q1 ... Qnt                   QAM code per level
   r V ...                        R row by row, nt x nt values including the
@@ -30,12 +32,19 @@ level 1 first. The lines of one record come in this order:
                                  metric minus the ML metric and no_counter is
                                  set where that metric is MAX; in hard mode
                                  the line is "l" alone
+  p VISIT LEVEL RI RQ PI PQ OVER  only when probes are asked for, one line
+                                 per look-ahead probe in search order:
+                                 the number of the visit that carries it
+                                 (1 for the first visit of the vector), its
+                                 level, ranks, PAM levels, and 1 when its
+                                 metric is over the level radius
   n VISITS                       expected visited node pairs
 
 The last line of the file is "z COUNT". Lines starting with # are comments.
 Expected values come from the transaction-level model. With --check every
 unbounded vector small enough for the exhaustive search is also checked
-against it before it is written.
+against it before it is written. --lookahead sets the bit on no vector, on
+every other vector or on all of them.
 """
 import argparse
 import os
@@ -52,7 +61,7 @@ from jsd_stimulus import (channel_amplitude, llr_scaling, noise_power, pam_count
 
 
 class Case:
-    def __init__(self, R, ybar, perm, codes_per_level, budget, hard, C):
+    def __init__(self, R, ybar, perm, codes_per_level, budget, hard, C, lookahead=False):
         self.R = R
         self.ybar = ybar
         self.perm = perm
@@ -60,6 +69,11 @@ class Case:
         self.budget = budget
         self.hard = hard
         self.C = C
+        self.lookahead = lookahead
+
+    def search(self, trace=False):
+        return search(self.R, self.ybar, self.codes, self.budget, self.hard, self.C, self.perm,
+                      trace=trace, lookahead=self.lookahead)
 
 
 def packed(value, width):
@@ -133,6 +147,11 @@ def corner_cases(rng):
     yield channel_case(rng, H, codes, 30, 1024, True, 127)
 
 
+def set_lookahead(cases, share):
+    for number, case in enumerate(cases):
+        case.lookahead = share == "on" or (share == "alternate" and number % 2 == 1)
+
+
 def check_case(case, result):
     if case.budget is not None or exhaustive_size(case.codes) > MAX_POINTS:
         return True
@@ -146,10 +165,28 @@ def check_case(case, result):
     return True
 
 
-def write_record(out, case, result):
+def check_lookahead(case, result):
+    # An unbounded search gives the same result with the look-ahead, in no
+    # more visits.
+    if not case.lookahead or case.budget is not None:
+        return True
+    plain = search(case.R, case.ybar, case.codes, None, case.hard, case.C, case.perm)
+    return (result.x_levels == plain.x_levels and result.lam_ml == plain.lam_ml
+            and result.lam_bar == plain.lam_bar and result.visits <= plain.visits)
+
+
+def probe_trace(result):
+    """Look-ahead probes of a traced search as the fields of the p lines."""
+    return [(number, visit.level, visit.probe[0], visit.probe[1], visit.probe_levels[0],
+             visit.probe_levels[1], int(visit.probe_over))
+            for number, visit in enumerate(result.trace, 1) if visit.probe is not None]
+
+
+def write_record(out, case, result, probes=None):
     nt = len(case.ybar)
     budget = 0 if case.budget is None else case.budget
     out.write(f"v {nt:x} {int(case.hard):x} {int(case.budget is None):x} {budget:x} {case.C:x}\n")
+    out.write(f"o {int(case.lookahead):x}\n")
     out.write("a " + " ".join(f"{stream:x}" for stream in case.perm) + "\n")
     out.write("k " + " ".join(f"{code:x}" for code in case.codes) + "\n")
     out.write("r " + " ".join(f"{packed(case.R[i][j], 18):09x}" for i in range(nt) for j in range(nt)) + "\n")
@@ -164,6 +201,8 @@ def write_record(out, case, result):
             for value in level:
                 lanes.append(int(value == METRIC_MAX) << 24 | (value - result.lam_ml))
     out.write(" ".join(["l"] + [f"{lane:07x}" for lane in lanes]) + "\n")
+    for probe in probes or []:
+        out.write("p " + " ".join(f"{value:x}" for value in probe) + "\n")
     out.write(f"n {result.visits:x}\n")
 
 
@@ -173,18 +212,23 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--count", type=int, default=300)
     parser.add_argument("--check", action="store_true")
+    parser.add_argument("--lookahead", choices=("off", "alternate", "on"), default="off")
     args = parser.parse_args()
 
     rng = random.Random(args.seed)
     cases = list(corner_cases(rng)) + [random_case(rng) for _ in range(args.count)]
+    set_lookahead(cases, args.lookahead)
     mismatches = 0
     with open(args.out, "w") as out:
         out.write(f"# engine vectors, seed {args.seed}\n")
         for case in cases:
-            result = search(case.R, case.ybar, case.codes, case.budget, case.hard, case.C, case.perm)
+            result = case.search()
             if args.check and not check_case(case, result):
                 mismatches += 1
                 print(f"model and exhaustive search disagree on vector {cases.index(case)}")
+            if args.check and not check_lookahead(case, result):
+                mismatches += 1
+                print(f"the look-ahead changes the unbounded search of vector {cases.index(case)}")
             write_record(out, case, result)
         out.write(f"z {len(cases):x}\n")
     print(f"{args.out}: {len(cases)} vectors")
