@@ -9,6 +9,7 @@ module jsd_eng_tb;
   typedef struct {
     int unsigned nt;
     bit          hard;
+    bit          lookahead;
     bit          unbounded;
     int unsigned budget;
     int unsigned clip_metric;
@@ -24,6 +25,16 @@ module jsd_eng_tb;
     logic [24:0] lanes[BITS_MAX];
     int unsigned visits;
   } vector_t;
+
+  typedef struct {
+    int unsigned visit;  // visit of the vector that carries the probe, from 1
+    int unsigned level;  // from 1
+    int unsigned rank_i;
+    int unsigned rank_q;
+    int unsigned pam_i;
+    int unsigned pam_q;
+    bit          over;
+  } probe_t;
 
   // CLOCK AND RESET
   logic clk;
@@ -70,6 +81,7 @@ module jsd_eng_tb;
   bit          serial;  // one vector at a time, into the lowest free context
   int          overhead_limit;  // cycles from load to result beyond 4 per visit, -1 for none
   bit          reset_idle;
+  bit          probe_check;  // compare the enumerator's probes with the case file
   int unsigned ready_percent;
   int unsigned gap_percent;
   int unsigned foreign_percent;
@@ -79,6 +91,7 @@ module jsd_eng_tb;
 
   // STATE
   vector_t     vectors[$];
+  probe_t      probes_expected[MAX_VECTORS][$];
   int unsigned waiting[$];  // vectors not yet granted, oldest first
   bit          in_reset;
   bit          reset_done;
@@ -131,6 +144,20 @@ module jsd_eng_tb;
           item = '{default: 0};
           code = $fscanf(fd, "%h %h %h %h %h", item.nt, item.hard, item.unbounded, item.budget,
                          item.clip_metric);
+        end
+        "o": begin
+          int unsigned lookahead;
+          code = $fscanf(fd, "%h", lookahead);
+          item.lookahead = lookahead[0];
+        end
+        "p": begin
+          probe_t probe;
+          int unsigned over;
+          code = $fscanf(fd, "%h %h %h %h %h %h %h", probe.visit, probe.level, probe.rank_i,
+                         probe.rank_q, probe.pam_i, probe.pam_q, over);
+          probe.over = over[0];
+          if (vectors.size() >= MAX_VECTORS) $fatal(1, "%s: over %0d vectors", path, MAX_VECTORS);
+          probes_expected[vectors.size()].push_back(probe);
         end
         "a": for (int k = 0; k < item.nt; k++) code = $fscanf(fd, "%h", item.perm[k]);
         "k": begin
@@ -238,6 +265,7 @@ module jsd_eng_tb;
         beat.hdr.nt        = NT_W'(item.nt);
         beat.hdr.out_hard  = item.hard;
         beat.hdr.unbounded = item.unbounded;
+        beat.hdr.lookahead = item.lookahead;
         beat.hdr.budget    = item.unbounded && junk ? BUDGET_W'($urandom) : BUDGET_W'(item.budget);
         for (int k = 0; k < NT_MAX; k++) begin
           beat.hdr.perm[k] = k < item.nt ? LEVEL_W'(item.perm[k]) : junk ? LEVEL_W'($urandom) : '0;
@@ -548,9 +576,92 @@ module jsd_eng_tb;
     end
   end
 
+  // PROBE MONITOR
+  // The probe that u_pen reports in S1 is held per context until the S4
+  // update of the same turn, four cycles before the context's next S1.
+  // Visits are counted per vector at that update.
+  typedef struct {
+    bit          made;
+    int unsigned level;
+    int unsigned pam_i;
+    int unsigned pam_q;
+  } turn_probe_t;
+
+  turn_probe_t turn_probe[NUM_CTX];
+  int unsigned vector_visits[MAX_VECTORS];
+  int unsigned vector_probes[MAX_VECTORS];
+
+  function automatic void probe_error(int v, string text);
+    errors++;
+    if (errors <= 40) $display("ERROR vector %0d visit %0d: %s", v, vector_visits[v], text);
+  endfunction
+
+  function automatic string probe_text(int unsigned level, int unsigned pam_i, int unsigned pam_q,
+                                       bit over);
+    return $sformatf("level %0d PAM levels (%0d, %0d) %s", level, pam_i, pam_q,
+                     over ? "over" : "within");
+  endfunction
+
+  function automatic void check_probe_update();
+    int          ctx;
+    int          v;
+    bit          expected;
+    probe_t      want;
+    turn_probe_t seen;
+    bit          over;
+    ctx = int'(u_dut.u_pen.i_upd_ctx);
+    v   = ctx_vector[ctx];
+    if (v < 0) begin
+      errors++;
+      $display("ERROR visit update of context %0d, which has no vector", ctx);
+      return;
+    end
+    vector_visits[v]++;
+    seen = turn_probe[ctx];
+    over = u_dut.u_pen.i_upd_probe_over;
+    expected = vector_probes[v] < probes_expected[v].size()
+        && probes_expected[v][vector_probes[v]].visit == vector_visits[v];
+    if (expected) want = probes_expected[v][vector_probes[v]];
+    if (u_dut.u_pen.i_upd_probe != seen.made) begin
+      probe_error(v, $sformatf("probe flag %0d at S4, %0d at S1", u_dut.u_pen.i_upd_probe, seen.made));
+    end
+    if (seen.level != int'(u_dut.u_pen.i_upd_level) + 1) begin
+      probe_error(v, $sformatf("level %0d at S1, %0d at S4", seen.level, u_dut.u_pen.i_upd_level + 1));
+    end
+    if (seen.made && !expected) begin
+      probe_error(v, {"probe at ", probe_text(seen.level, seen.pam_i, seen.pam_q, over),
+                      ", the model makes none"});
+    end else if (!seen.made && expected) begin
+      probe_error(v, {"no probe, the model probes ranks ",
+                      $sformatf("(%0d, %0d) at ", want.rank_i, want.rank_q),
+                      probe_text(want.level, want.pam_i, want.pam_q, want.over)});
+    end else if (seen.made && (seen.level != want.level || seen.pam_i != want.pam_i
+                               || seen.pam_q != want.pam_q || over != want.over)) begin
+      probe_error(v, {"probe at ", probe_text(seen.level, seen.pam_i, seen.pam_q, over),
+                      $sformatf(", the model probes ranks (%0d, %0d) at ", want.rank_i, want.rank_q),
+                      probe_text(want.level, want.pam_i, want.pam_q, want.over)});
+    end
+    if (expected) vector_probes[v]++;
+  endfunction
+
+  always @(posedge clk) begin
+    if (probe_check && rst_n) begin
+      if (u_dut.u_pen.i_upd_valid) check_probe_update();
+      if (u_dut.u_pen.i_s1_valid) begin
+        turn_probe[u_dut.u_pen.i_s1_ctx] = '{
+            made: u_dut.u_pen.o_s1_probe,
+            level: int'(u_dut.u_pen.i_s1_level) + 1,
+            pam_i: int'(u_dut.u_pen.o_s1_probe_pam[1]),
+            pam_q: int'(u_dut.u_pen.o_s1_probe_pam[0])
+        };
+      end
+    end
+  end
+
   // SEQUENCE
   initial begin
     if (!$value$plusargs("cases=%s", case_path)) $fatal(1, "+cases=FILE is required");
+    if (!$value$plusargs("probes=%d", probe_check)) probe_check = 1'b0;
     if (!$value$plusargs("ready=%d", ready_percent)) ready_percent = 75;
     if (!$value$plusargs("gap=%d", gap_percent)) gap_percent = 20;
     if (!$value$plusargs("foreign=%d", foreign_percent)) foreign_percent = 20;
@@ -563,6 +674,9 @@ module jsd_eng_tb;
     if (!$value$plusargs("overhead_limit=%d", overhead_limit)) overhead_limit = -1;
     if (!$value$plusargs("reset_idle=%d", reset_idle)) reset_idle = 1'b0;
     if (!$value$plusargs("watchdog=%d", watchdog_cycles)) watchdog_cycles = 1_000_000;
+    if (probe_check && (reset_at != 0 || kill_percent != 0 || kill_mid_percent != 0 || reset_idle)) begin
+      $fatal(1, "+probes=1 needs searches that run to their end");
+    end
     read_vectors(case_path);
     foreach (tag_vector[i]) tag_vector[i] = -1;
     foreach (ctx_vector[c]) begin
@@ -573,7 +687,10 @@ module jsd_eng_tb;
       result_cycle[v]  = -1;
       kill_cycle[v]    = -1;
       vector_killed[v] = 1'b0;
+      vector_visits[v] = 0;
+      vector_probes[v] = 0;
     end
+    foreach (turn_probe[c]) turn_probe[c] = '{default: 0};
     kills_fired = 0;
     killed_results = 0;
     mid_vector = -1;
@@ -629,6 +746,20 @@ module jsd_eng_tb;
     end else if (visits_counted != visits_expected) begin
       errors++;
       $display("ERROR the engine counted %0d visits, the model %0d", visits_counted, visits_expected);
+    end
+    if (probe_check) begin
+      int unsigned probes_seen;
+      probes_seen = 0;
+      foreach (vectors[v]) begin
+        probes_seen += vector_probes[v];
+        if (vector_visits[v] != vectors[v].visits) begin
+          fail(v, "visits at the enumerator", vector_visits[v], vectors[v].visits);
+        end
+        if (vector_probes[v] != probes_expected[v].size()) begin
+          fail(v, "probes compared", vector_probes[v], probes_expected[v].size());
+        end
+      end
+      $display("probe monitor: %0d probes compared with the model", probes_seen);
     end
 
     $display("%0d vectors, %0d visits in %0d cycles with a context loaded, %0.2f cycles per visit",
