@@ -30,13 +30,23 @@ A scenario is a text file, one statement per line, '#' starts a comment.
     llr_shift from the noise, 1 LLR LSB = 0.5 natural units; with
     ``sigma2inv=per_sc`` every subcarrier gets its own noise level and value),
     ``edge=zero_col|weak_col|corner`` (column 0 of group 0 zero, column 0 of
-    group 0 at +-1, or symbols on the constellation corners).
+    group 0 at +-1, or symbols on the constellation corners), and the
+    model's ``lookahead=0|1``.
     Addresses are chosen by the generator unless given (h, y, o).
     ``count=N`` gives N jobs of the same fields, each with its own draws.
-``random [count=N] [max_nt=K] [max_nsc=S]``
+``job same=K [lookahead=0|1] [budget=B] [out=MODE] [clip=C] [irq=I]``
+    A job on the H and y regions of the earlier job K (counted from 0 in
+    scenario order), so it detects the same vectors, with only the given
+    fields changed and an output region of its own. When the two differ only
+    in ``lookahead`` and the budget is unbounded, the generator requires the
+    model to give both the same output and the look-ahead job no more visits
+    in any vector. The visits of both are printed.
+``random [count=N] [max_nt=K] [max_nsc=S] [lookahead=0|1|mix]``
     N good jobs (default 8) of random shape, orders, mode, budget, clip,
     reuse, SNR and noise mode, with Nt up to K (default 4) and up to S
-    subcarriers (default 16).
+    subcarriers (default 16). ``lookahead`` sets the bit of every job, or
+    draws it for each job with ``mix``. Without it the bit stays clear and
+    nothing more is drawn.
 ``bad RULE [KEY=VALUE ...]``
     A descriptor that breaks one rule, built from a small good one. RULE is
     one of BAD_RULES below.
@@ -114,6 +124,11 @@ A scenario is a text file, one statement per line, '#' starts a comment.
     awready and wready low (the default), b keeps write responses back. In the
     stream build tready of the output is held low. The latency bound is not
     checked for a vector whose window up to its bound meets a held cycle.
+``need_reentry_cut N``
+    At least N vectors of the test's look-ahead jobs must have their ML path
+    through a pair that an earlier entry of the same level had cut, by the
+    model's trace. Such a vector needs the cuts reset at every entry of a
+    level. The generator fails otherwise, so the test keeps the case.
 ``check_pairs``
     Also read PAIRS at every wait where VECTORS is read and compare it with the
     node pairs the model visited for the jobs checked since reset.
@@ -206,6 +221,7 @@ from jsd_model import (QAM_BITS, STAT_ABORTED, STAT_BUS_ERR, STAT_DONE, STAT_SIN
                        Descriptor, bad_reasons, decode_descriptor, is_bad, run_job,
                        stream_consume, stream_input_beats, stream_output_beats)
 from jsd_exhaustive import fixed_point_exhaustive  # noqa: E402
+from jsd_search import search  # noqa: E402
 
 # REGISTERS
 REG_ID = 0x000
@@ -233,6 +249,9 @@ STREAM_COVER_POINTS = ("inflight", "aborted", "apb_waits", "null_close", "in_sta
                        "out_stalls", "reset_in_busy", "reset_out_busy", "held_in_reset",
                        "reset_access_held", "reset_access_waiting", "end_run", "end_run_checked")
 MALFORM_KINDS = ("kind", "sc", "early", "late", "missing", "extra")
+# Fields a same= job may change, with their names in the model's descriptor
+SAME_FIELDS = {"lookahead": "lookahead", "budget": "budget", "out": "out_mode", "clip": "clip",
+               "irq": "irq"}
 Y_RMS = 4096  # rms of y per component, 18 dB below full scale
 
 # Each bad rule edits the fields of a small good descriptor.
@@ -359,6 +378,42 @@ def llr_scaling(n0_values):
     return shift, sigmas
 
 
+# LOOK-AHEAD CUTS ACROSS ENTRIES
+
+def outside_cuts(cuts, rank_i, rank_q):
+    cut_d, cut_i, cut_q = cuts
+    return not (rank_i < cut_i and rank_q < cut_q and (rank_i < cut_d or rank_q < cut_d))
+
+
+def ml_path_through_stale_cut(traced, counts):
+    """Whether the ML path has a pair outside the cuts of earlier entries of its level.
+
+    counts is the PAM level count of each level, level 1 first. The cuts of
+    every earlier entry are merged by their minimum, which is what a level
+    would hold if its cuts outlived its entries.
+    """
+    nt = len(counts)
+    current = {nt: [counts[nt - 1]] * 3}
+    earlier = {k: [counts[k - 1]] * 3 for k in range(1, nt + 1)}
+    path = {}  # level -> (levels, pair outside the earlier cuts)
+    for visit in traced.trace:
+        k = visit.level
+        if visit.probe is not None and visit.probe_over:
+            slot = {"D": 0, "I": 1, "Q": 2}[visit.probe_phase]
+            current[k][slot] = visit.probe[0] if slot < 2 else visit.probe[1]
+        stale = outside_cuts(earlier[k], visit.rank_i, visit.rank_q)
+        if visit.outcome == "descend":
+            path[k] = (visit.levels, stale)
+            if k - 1 in current:
+                earlier[k - 1] = [min(a, b) for a, b in zip(earlier[k - 1], current[k - 1])]
+            current[k - 1] = [counts[k - 2]] * 3
+        elif visit.outcome == "leaf":
+            full = [(visit.levels, stale)] + [path[level] for level in range(2, nt + 1)]
+            if [tuple(levels) for levels, _ in full] == [tuple(x) for x in traced.x_levels]:
+                return any(flag for _, flag in full)
+    return False
+
+
 # SCENARIO
 
 class Job:
@@ -375,6 +430,7 @@ class Job:
         self.error_line = None
         self.may_abort = False
         self.result = None
+        self.same_as = None       # earlier job whose vectors it detects again
 
     @property
     def desc(self):
@@ -406,8 +462,11 @@ class Generator:
         self.vectors_done = 0
         self.pairs_done = 0
         self.check_pairs = False
+        self.need_reentry_cut = 0
+        self.reentry_cuts = 0
         self.counters_exact = True
         self.exhaustive_vectors = 0
+        self.notes = []           # printed by main
         self.covers = []
         self.valid_gap = 20
         self.first_reset = None
@@ -427,6 +486,8 @@ class Generator:
     # JOBS
     def good_job(self, fields, seq):
         keys = dict(token.split("=", 1) for token in fields)
+        if "same" in keys:
+            return self.same_job(keys, seq)
         snr = float(keys.pop("snr", "12"))
         edge = keys.pop("edge", None)
         sigma_text = keys.get("sigma2inv", "auto")
@@ -510,7 +571,7 @@ class Generator:
             raise ScenarioError(f"job {seq}: descriptor is bad: {bad_reasons(words, self.build)}")
         return Job(seq, words, False)
 
-    def random_fields(self, max_nt, max_nsc):
+    def random_fields(self, max_nt, max_nsc, lookahead=None):
         """Fields of a random good job. Unbounded budgets only where the
         exhaustive check can follow."""
         rng = self.rng
@@ -530,7 +591,33 @@ class Generator:
                   f"irq={rng.randint(0, 1)}"]
         if rng.random() < 0.3:
             fields.append("sigma2inv=per_sc")
+        if lookahead == "mix":
+            fields.append(f"lookahead={rng.randint(0, 1)}")
+        elif lookahead is not None:
+            fields.append(f"lookahead={int(lookahead)}")
         return fields
+
+    def same_job(self, keys, seq):
+        """A job on the regions of an earlier good job, with a few fields changed."""
+        base_index = int(keys.pop("same"))
+        if not 0 <= base_index < seq or self.jobs[base_index].bad:
+            raise ScenarioError(f"job {seq}: same={base_index} is not an earlier good job")
+        unknown = set(keys) - set(SAME_FIELDS)
+        if unknown:
+            raise ScenarioError(f"job {seq}: same= takes only {', '.join(SAME_FIELDS)}, not "
+                                f"{', '.join(sorted(unknown))}")
+        base = self.jobs[base_index]
+        desc = decode_descriptor(base.words)
+        changed = Descriptor.from_text(" ".join(f"{key}={value}" for key, value in keys.items()))
+        for key in keys:
+            setattr(desc, SAME_FIELDS[key], getattr(changed, SAME_FIELDS[key]))
+        desc.o_addr = self.o_alloc.take(desc.out_bytes)
+        words = desc.to_words()
+        if is_bad(words, self.build):
+            raise ScenarioError(f"job {seq}: descriptor is bad: {bad_reasons(words, self.build)}")
+        job = Job(seq, words, False)
+        job.same_as = base_index
+        return job
 
     def bad_job(self, rule, fields, seq):
         if rule not in BAD_RULES:
@@ -567,6 +654,44 @@ class Generator:
             raise ScenarioError(f"job {job.seq}: model gave {len(result.out_bytes)} output bytes")
         if desc.budget is None:
             self.check_exhaustive(job)
+        if job.same_as is not None:
+            self.compare_same(job)
+
+    def compare_same(self, job):
+        """Print the visits of a job and of the job whose vectors it repeats.
+
+        Both are run without a kill. A look-ahead that only removes pairs over
+        the radius leaves an unbounded search with the same result and no more
+        visits, so a model that breaks that is refused.
+        """
+        base = self.jobs[job.same_as]
+        ours = run_job(job.words, self.mem.read, build=self.build)
+        theirs = run_job(base.words, self.mem.read, build=self.build)
+        ours_desc, base_desc = job.desc, base.desc
+        visits = [v.visits for v in ours.vectors]
+        base_visits = [v.visits for v in theirs.vectors]
+        decisions = sum(a.result.symbols != b.result.symbols or a.result.lam_ml != b.result.lam_ml
+                        for a, b in zip(ours.vectors, theirs.vectors))
+        records = sum(a.record != b.record for a, b in zip(ours.vectors, theirs.vectors))
+        probes = sum(v.result.probes for v in ours.vectors)
+        self.notes.append(f"job {job.seq} (lookahead {ours_desc.lookahead}, {probes} probes) against "
+                          f"job {base.seq} (lookahead {base_desc.lookahead}): {sum(visits)} against "
+                          f"{sum(base_visits)} visits, of {len(visits)} vectors {decisions} with "
+                          f"another decision or metric and {records} with another output record")
+        only_lookahead = (ours_desc.lookahead != base_desc.lookahead
+                          and ours_desc.budget is None and base_desc.budget is None
+                          and ours_desc.out_mode == base_desc.out_mode
+                          and ours_desc.clip == base_desc.clip)
+        if not only_lookahead:
+            return
+        if ours.out_bytes != theirs.out_bytes:
+            raise ScenarioError(f"job {job.seq}: the model's output differs from job {base.seq}'s "
+                                "with only lookahead changed at an unbounded budget")
+        on, off = (visits, base_visits) if ours_desc.lookahead else (base_visits, visits)
+        more = [sc for sc, (a, b) in enumerate(zip(on, off)) if a > b]
+        if more:
+            raise ScenarioError(f"job {job.seq}: the model makes more visits with lookahead at "
+                                f"an unbounded budget, subcarriers {more}")
 
     def check_exhaustive(self, job):
         for vector in job.result.vectors:
@@ -585,6 +710,20 @@ class Generator:
                     f"metric {vector.result.lam_ml}, exhaustive {reference.symbols} metric "
                     f"{reference.lam_ml}")
             self.exhaustive_vectors += 1
+
+    def count_reentry_cuts(self, job):
+        """Vectors of a look-ahead job whose ML path runs through a stale cut."""
+        desc = job.desc
+        if job.bad or not desc.lookahead:
+            return 0
+        found = 0
+        for vector in job.result.vectors:
+            R = job.result.matrices[vector.group].R
+            traced = search(R, vector.ybar, vector.qam_per_level, desc.budget, desc.hard,
+                            vector.clip_metric, vector.perm, trace=True, lookahead=True)
+            counts = [pam_count(code) for code in vector.qam_per_level]
+            found += ml_path_through_stale_cut(traced, counts)
+        return found
 
     def estimate_cycles(self, job):
         if job.bad or job.result is None:
@@ -729,9 +868,12 @@ class Generator:
                     self.jobs.append(self.bad_job(words[1], words[2:], len(self.jobs)))
                 elif words[0] == "random":
                     keys = dict(token.split("=", 1) for token in words[1:])
+                    if keys.get("lookahead", "0") not in ("0", "1", "mix"):
+                        raise ScenarioError("random takes lookahead=0, 1 or mix")
                     for _ in range(int(keys.get("count", "8"))):
                         fields = self.random_fields(int(keys.get("max_nt", "4")),
-                                                    int(keys.get("max_nsc", "16")))
+                                                    int(keys.get("max_nsc", "16")),
+                                                    keys.get("lookahead"))
                         self.jobs.append(self.good_job(fields, len(self.jobs)))
                 elif words[0] in ("rderr", "wrerr"):
                     if self.build != "mm":
@@ -830,6 +972,8 @@ class Generator:
                 self.emit(" ".join(words[1:]))
             elif command == "check_pairs":
                 self.check_pairs = True
+            elif command == "need_reentry_cut":
+                self.need_reentry_cut = int(words[1])
             elif command == "stall":
                 try:
                     self.emit(self.stall(dict(token.split("=", 1) for token in words[1:])))
@@ -889,6 +1033,13 @@ class Generator:
         self.wait_all()
         if self.held:
             raise ScenarioError("input held back by defer is never sent")
+        if self.need_reentry_cut:
+            self.reentry_cuts = sum(self.count_reentry_cuts(job) for job in self.jobs)
+            self.notes.append(f"{self.reentry_cuts} vectors with the ML path through a pair "
+                              "that an earlier entry of its level cut")
+            if self.reentry_cuts < self.need_reentry_cut:
+                raise ScenarioError(f"{self.reentry_cuts} vectors with the ML path through a stale "
+                                    f"cut, {self.need_reentry_cut} needed")
         self.out.extend(self.covers)
         self.emit("end")
         self.out[timeout_at] = f"timeout {2 * self.cycles + 50000:x}"
@@ -1127,6 +1278,8 @@ def main():
     jobs = len(generator.jobs)
     print(f"gen_test: {output}: {jobs} jobs, {generator.exhaustive_vectors} vectors checked "
           f"against the exhaustive search")
+    for note in generator.notes:
+        print(f"gen_test: {note}")
     return 0
 
 
