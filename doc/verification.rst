@@ -382,7 +382,69 @@ test                           checks
                                read address, rung 0 to 300 cycles after a 1x8
                                reuse-255 job whose y takes the read credits, at
                                a fixed read latency of 200 (below)
+``top_lookahead_4x4_16``       look-ahead at 4x4 16-QAM LLR, budget 32 at 12
+                               and 6 dB and unbounded at 12 and 0 dB, with
+                               ``PAIRS`` against the model's visits
+``top_lookahead_3x3_64``       look-ahead at 3x3 64-QAM, unbounded, hard at 12
+                               and 0 dB and LLR at 6 dB, every vector also
+                               against the exhaustive search, with ``PAIRS``,
+                               and at least one vector whose ML path crosses
+                               a cut of an earlier entry of its level (below)
+``top_lookahead_alternate``    ten jobs in one doorbell, the look-ahead off
+                               and on in turn over the same vectors (below),
+                               budgets 16, 32 and unbounded, with ``PAIRS``
+``top_lookahead_mixed_nt8``    look-ahead at Nt 8 with mixed orders per
+                               stream, budgets 64, 256 and 1024, 1/σ² per
+                               subcarrier, then the first job again without
+                               it, with ``PAIRS``
+``top_lookahead_budget_nt``    look-ahead with budgets of Nt, where no probe
+                               is made, and of Nt + 1 and Nt + 2, over Nt 1 to
+                               8, with ``PAIRS``
+``top_lookahead_corner_4096``  look-ahead with 4096-QAM corner symbols at Nt
+                               1 and 2, unbounded and budget 64, with
+                               ``PAIRS``
+``top_lookahead_abort``        abort after 40 dispatches of three look-ahead
+                               jobs, one of them unbounded at 3 dB, then a
+                               new look-ahead job
+``top_lookahead_kill``         a y read error in the middle of the second of
+                               three look-ahead jobs, the others checked
+                               bit-exact
+``top_lookahead_random``       20 look-ahead jobs of random shape in two
+                               doorbells, the bit drawn per job in the first,
+                               with ``PAIRS``
+``top_lookahead_util_4x4_16``  engine utilization of at least 90% with the
+                               look-ahead on, at the point and window of
+                               ``top_util_4x4_16``
 =============================  ===============================================
+
+The look-ahead tests set the descriptor's ``lookahead`` bit with
+``lookahead=1`` on a job line, and every expected value comes from the
+model's look-ahead search. A job line ``same=K`` makes a job on the H and y
+regions of the earlier job K, so it detects the same vectors with a few
+fields changed (``lookahead``, ``budget``, ``out``, ``clip``, ``irq``) and
+writes to its own region. Where the two jobs differ only in the bit and the
+budget is unbounded, the generator refuses a model that gives them different
+outputs or makes more visits with the look-ahead in any vector, and it
+prints the visits of both jobs in every case. ``PAIRS`` is read at every
+wait of a test without a kill, as with ``check_pairs``, and must equal the
+sum of the model's visits, in which a probe does not count.
+
+A level's cuts belong to one entry of the level. A scenario line
+``need_reentry_cut N`` makes the generator trace every look-ahead vector in
+the model, follow the cuts of each entry, and count the vectors whose ML
+path runs through a pair outside the cuts that the earlier entries of its
+level had left. Generation fails below N, so the case stays in the test
+whatever the draws. With the seed of the list, ``top_lookahead_3x3_64`` has
+two such vectors (job 1, subcarriers 4 and 7). In a scratch copy of the
+model whose levels kept their cuts across entries, subcarrier 4 came out
+with another hard decision and subcarrier 7 did not.
+
+The generator prints, for every ``same=`` job, the probes of the job and the
+visits and differing output records of both jobs. In
+``top_lookahead_alternate`` the look-ahead changed 8 of the 24 LLR records
+at budget 32, with 491 probes, and cut the visits of the unbounded jobs from
+2834 to 2730 (3x3 64-QAM) and from 6916 to 6480 (4x4 16-QAM) with the same
+outputs.
 
 Steady vector rate at reuse 1
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -790,6 +852,8 @@ budget Nt, 32, 1024 and unbounded          ``cg_job.cp_budget``                s
 reuse 1, 4 and a short last group          ``cg_job.cp_reuse``,                scenarios
                                            ``cg_job.cp_short_group``
 1/σ² per job, per subcarrier and 0         ``cg_job.cp_sigma``                 scenarios
+look-ahead off and on, every budget kind   ``cg_job.x_lookahead_budget``       scenarios
+                                                                               (``top_lookahead_*``)
 every status flag and interrupt bit        ``cg_status``, ``cg_irq_status``,   status and ``IRQ_STATUS`` checks
                                            ``cg_irq_line``
 abort and reset with every context full    ``cg_kill.x_kind_fill``             ``top_abort_full``,
@@ -1473,6 +1537,18 @@ test                           checks
                                (seeds 1 and 2) and from all ones
 ``stream_reset_ring_access``   the reset falls during ring window accesses,
                                as ``top_reset_ring_access``
+``stream_lookahead_<case>``    the mm look-ahead scenarios but the kill and
+                               the utilization (``4x4_16``, ``3x3_64``,
+                               ``alternate``, ``mixed_nt8``, ``budget_nt``,
+                               ``corner_4096``, ``abort`` and ``random``),
+                               with the sink's ``tready`` low one cycle in four
+``stream_lookahead_kill``      a wrong subcarrier on input beat 40 of the
+                               second of three look-ahead jobs, the others
+                               checked bit-exact
+``stream_lookahead_util_*``    engine utilization with the look-ahead on, at
+                               the point of ``stream_util_4x4_16``
+                               (``_4x4_16``), listed as known for the same
+                               input limit
 =============================  ===============================================
 
 Status
