@@ -27,18 +27,22 @@ Structure
 module             contents
 =================  ===========================================================
 ``jsd_eng``        context states, visit counts, path and parent metrics,
-                   issue rotation, kill register, S1 checks, stage registers,
-                   stack of partial sums, requests
-``jsd_eng_load``   load register, vector slots, their prefetch for S1, R RAM
-``jsd_eng_turn``   S4 decision, turn registers, pair above, level, pair and
-                   digits of S1, RAM read address copies
+                   issue rotation, kill register, S1 checks, stage registers
+                   and probe flags, stack of partial sums, requests
+``jsd_eng_load``   load register, vector slots, their prefetch for S1 (the
+                   ``lookahead`` bit included), R RAM
+``jsd_eng_turn``   S4 decision and probe compare, turn registers, pair above,
+                   level, pair and digits of S1, digits of the probe, RAM
+                   read address copies
 ``jsd_eng_calc``   S2 and S3 arithmetic: digit copies and row gates,
-                   residuals, costs, child partial sums, child u
+                   residuals and costs of the pair and the probe, child
+                   partial sums, child u
 ``jsd_eng_slice``  slice estimate of the child in S3 and S4, and its exact
                    choice in the next S1
 ``jsd_pen``        per context and level: diagonal, alive mask, limit, code,
-                   slice and direction, pairs-left flag; the candidate next
-                   pairs of a visit
+                   slice and direction, pairs-left flag, probe phase, bounds
+                   and cuts; the probe pair and the candidate next pairs of a
+                   visit
 ``jsd_llr``        per context: x_ML, λ_ML, tie key, λ̄ of every bit; the parts
                    of the two radii; leaf update with clipping
 ``jsd_eng_out``    result queue and capture into the result buffer
@@ -62,9 +66,12 @@ S1     Context checks: state, kill, budget and the pairs-left flag of the
        estimate (below). R RAM and stack read at the level. The pair is
        recoded into signed digits (a 6-bit add). Gates for the rows of S2
        are formed. ``jsd_pen``: the visited level's state and the lowest
-       level above it with pairs left. ``jsd_llr``: the two radius masks.
+       level above it with pairs left, and on a horizontal visit of a
+       look-ahead context the probe pair, whose levels are recoded into
+       digits like the pair's. ``jsd_llr``: the two radius masks.
 S2     Residuals of both dimensions, as e, e + 8 and 8 - e (three trees
-       per dimension). Child partial sums P - R[l][k] x of the rows below
+       per dimension), for the pair and again for the probe from the same
+       b and diagonal. Child partial sums P - R[l][k] x of the rows below
        the level (one carry-save tree per component, without its final
        add). Child u (one tree per component). ``jsd_pen``: the visited
        level's next state for both outcomes of the compare, and the open
@@ -74,7 +81,7 @@ S2     Residuals of both dimensions, as e, e + 8 and 8 - e (three trees
        24 values).
 S3     Final adds of the child partial sums and their stack write. Rounded
        magnitudes q of the residuals and costs d = q^2 >> 8 (one 15 x 15
-       square each). Product of the child u and the reciprocal (24 x 9).
+       square each, four with the probe's). Product of the child u and the reciprocal (24 x 9).
        Parent metric T of the level. ``jsd_pen``: open mask and highest-set
        search for both outcomes, and for the pair above its quadrature rank
        (the diagonal less the in-phase rank, a 7-bit subtraction) and its
@@ -82,10 +89,12 @@ S3     Final adds of the child partial sums and their stack write. Rounded
        ``jsd_llr``: two more levels of both maxima (24 to 6 values), the
        parts of the two radii.
 S4     s = T + d_I + d_Q, compared with every part of both radii (one tree
-       per part), and Tc = min(s, MAX). Slice estimate of the child (a shift
+       per part), and Tc = min(s, MAX). The probe's sum compared with every
+       part of the level radius in the same way. Slice estimate of the child (a shift
        and a 7-bit increment). Turn registers, path, parent metric and
        context state by the outcome. ``jsd_pen``: quadrature ranks and
-       zig-zag levels of the candidates, the level's new state, entry of
+       zig-zag levels of the candidates for both outcomes of the pair and
+       of the probe, the level's new state with the probe's cut, entry of
        the child. ``jsd_llr``: leaf decision.
 S5     λ̄ of every bit after a leaf, compared with Tc and with the clip
        level at once. This stage overlaps S1 of the next turn of the same
@@ -106,7 +115,9 @@ The stages come to about two adds as follows.
   signed digits and Gray codes of the three candidates are formed beside
   the compares, and ``jsd_llr`` compares the Gray code of every candidate
   with x_ML before the choice, so the choice is the last select of each
-  path that it starts.
+  path that it starts. The probe's digits are formed from the levels that
+  ``jsd_pen`` gives for the probe pair, with the same 6-bit add as the
+  pair's, and go only into registers of S2.
 * S2: every tree is one carry-propagate add behind at most 16 operands
   (six levels of full adders), and the child partial sums stop before the
   add, as a sum and a carry for S3. The residual is formed three times in
@@ -119,10 +130,15 @@ The stages come to about two adds as follows.
   tree first. In the residuals b from the stack read joins at the last
   level, and in the child u the rows from registers (c L, -c and the ones of
   the inverted rows) take two levels of their own.
+  The probe's residuals are the same three trees per dimension as the
+  pair's, behind their own copies of the digits, of the diagonal and of the
+  gates of the level row, so the pair's nets carry no more load than
+  without the probe. Only the gated rows of the stack read drive one more
+  gate per bit.
   The λ̄ maxima take two compare levels behind an AND-OR context select.
   Each compare is formed from two 12-bit halves, a compare and an equality
   each, instead of one 24-bit chain.
-* S3: the square and the estimate product are one tree and one add each, in
+* S3: the squares and the estimate product are one tree and one add each, in
   parallel, and the partial sums one add. The estimate product is written
   as three 8 x 9 products of the parts of u, each with its own copy of the
   mantissa. The maxima take two more compare levels. ``jsd_pen`` forms the
@@ -130,7 +146,11 @@ The stages come to about two adds as follows.
   zig-zag levels.
 * S4: every compare of s with a part is one tree of four operands, and the
   compares are combined by an AND of at most seven terms. Tc is a tree of
-  three operands beside them. The estimate's shift and increment are
+  three operands beside them. The probe's compares are the same trees,
+  with a copy of T of their own, and run beside the pair's. The next pair
+  of the visited level is picked from four variants: the probe's outcome
+  picks the two of its cut, and the pair's outcome makes the last select,
+  so its path has the same depth as without the probe. The estimate's shift and increment are
   narrow.
 * S5: every λ̄ of the context is compared with Tc and with the clip level
   in parallel, and Tc and the old λ_ML are clipped apart, so the new value
@@ -166,7 +186,9 @@ therefore keeps such selects out of long paths:
   component, the half select of the R word per row and component, the
   gates of the child's element of R (one per six bits), the mantissa per
   part of u and dimension, the slice estimate for the candidates, and the
-  context select and write enable of S5 per level.
+  context select and write enable of S5 per level. The probe has the same
+  copies of its digits, its two diagonals and gates of the level row, and
+  a copy of T in S4.
 * The read addresses of the R RAM and the stack come from their own copies
   of the issue counter and the level, because the macro pins would else
   load the registers that S1 reads (-178 ps in one run).
@@ -230,8 +252,10 @@ S4 picks the next turn's level and pair from four cases, in this order:
    are the exact slice, chosen in S1 of the next turn from the estimate
    that S4 registers.
 2. The visited level still has a pair after the outcome: that pair. The
-   pen has computed it in S2 to S4 for both outcomes (the visited pair
-   removed or kept), and the compare picks one.
+   pen has computed it in S2 to S4 for the four outcomes of the visited
+   pair (removed or kept) and the probe (a cut made or not), and the two
+   compares pick one. Without a probe the variants of a cut equal the
+   others.
 3. Otherwise the lowest level above the visited one with pairs left: its
    next pair from its stored state, found in S1 to S3.
 4. Otherwise none, and the next turn ends the search.
@@ -259,7 +283,8 @@ harness, which apply the outcome in that cycle. The engine reads it only
 in an assertion that the S3 rank equals it.
 
 The state of the levels above the visited one cannot change between S1 and
-S4, since only S4 of the same context writes it. The visited level's state
+S4, since only S4 of the same context writes it. This includes the probe
+phase, bounds and cuts of every level. The visited level's state
 is likewise fixed from S1 to S4.
 
 A backtrack over several levels needs no extra turn. The levels between
@@ -396,7 +421,9 @@ covers this queue (Jungfrau-SD microarchitecture, section Admission, and
 
 ``o_perf_busy`` is high in the cycle after an issue slot that belongs to a
 context in ROOT or SEARCH, and ``o_perf_visit`` in the cycle after S1 issues
-a visit.
+a visit. A probe rides on the visit that carries it and is not a visit of
+its own, so it adds nothing to the visit count, the budget check or either
+output.
 
 Broadcast inputs and RAM timing
 -------------------------------
@@ -476,8 +503,15 @@ stage split and of the timing changes are listed with their covers in the
 design review (Design review, sections Engine stage split and Engine
 timing changes).
 
+The look-ahead runs at the top level (``top_lookahead_*`` and
+``stream_lookahead_*``), whose jobs set ``lookahead`` and compare every
+result and the PAIRS count with the model.
+
 Synthesis
 ---------
+
+Every figure in this section is of the engine without the look-ahead probe.
+The engine with the probe has not been synthesized.
 
 Each engine figure below was measured at the slow corner with the project
 SDC, with the synthesis settings that read the ASAP7 technology, cell and
@@ -654,6 +688,9 @@ written here and reviewed before its RTL changes.
 Known weaknesses
 ----------------
 
+* The look-ahead probe adds six residual trees, two squares, seven compare
+  trees and their copies of digits and gates to every engine, and neither
+  its area nor its timing has been measured (see Synthesis).
 * The engine keeps λ̄ and the result in flops, so it is large. The R RAM
   takes eleven 32-word macros for 16 words, half of each macro unused.
 * The engine meets 360 MHz alone by 65.9 ps, and misses in the full build
