@@ -210,6 +210,14 @@ $(call eng_unit_test,unit_eng_masks,--set masks,+serial=1)
 # bus and 3 (n + 2) for the results ahead, with n = 6 beats.
 $(call eng_unit_test,unit_eng_drain,--set drain,+ready=100 +gap=0 +grant=100 +foreign=0 +overhead_limit=39)
 
+# Look-ahead: random vectors with the probe on, and the fixed vectors of the
+# three look-ahead review cases. The l1 and l3 runs also compare every probe
+# and the visits of every vector with the model's trace at u_pen's ports.
+$(call eng_unit_test,unit_eng_lookahead,--set lookahead --jitter,)
+$(call eng_unit_test,unit_eng_l1,--set l1 --probes,+probes=1)
+$(call eng_unit_test,unit_eng_l2,--set l2,)
+$(call eng_unit_test,unit_eng_l3,--set l3 --probes,+probes=1)
+
 # STREAM DATA MOVER
 $(call unit_test,unit_sif,sif,MODE=0)
 $(call unit_test,unit_sif_backpressure,sif,MODE=0 READY_PERCENT=30 VALID_PERCENT=40 SLOTS=2)

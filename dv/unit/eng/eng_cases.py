@@ -1,7 +1,9 @@
 #!/usr/bin/env python3
 """Search vectors and their expected results for the jsd_eng unit testbench.
 
-Usage: eng_cases.py OUT [--seed N] [--set small|wide|edge] [--jitter]
+Usage: eng_cases.py OUT [--seed N] [--set SET] [--jitter] [--lookahead off|alternate|on]
+                      [--probes]
+       eng_cases.py --find l1|l2|l3 OUT [--seed N] [--count N]
 
 Records use the format of dv/model/dump_eng.py, with expected values from
 the model's search. The sets:
@@ -31,6 +33,26 @@ the model's search. The sets:
           budget 256), and with a zero diagonal and ybar 0, which visits all
           4096 pairs; then soft vectors in which a later leaf replaces x_ML
           at a lower metric
+  lookahead  every vector with the look-ahead: both test workloads at 0 to
+          12 dB, hard and soft, budgets Nt, 32 and unbounded; Nt 1 to 8 at
+          every QAM order, hard and soft, budgets Nt and 32, and unbounded
+          where the exhaustive search takes at most 2^16 points; then mixed
+          orders at Nt 2 to 8 with budgets Nt, 32 and 1024
+  l1      16-QAM levels whose visit of (0,1), the last pair of diagonal 1,
+          probes (1,1) over the radius after (1,0) probed (2,2) over, with
+          (1,0) and (0,1) kept, and whose next visits are (2,0) within the
+          radius and one more, where a visit of (1,1) would show; the
+          search ends before its budget
+  l2      3x3 64-QAM, hard, unbounded, where a pair on the ML path lies
+          outside the cuts that the first entry of its level made
+  l3      64-QAM levels whose phase D ends at t = 1, whose phase I probes
+          (4,0), (6,0) and (7,0) within, and whose phase Q starts with (0,4)
+
+The sets l1, l2 and l3 are the fixed vectors of dv/tests/cases/eng, which
+--find wrote, and the script stops if the model's trace of one of them no
+longer shows its event. The other sets take the look-ahead bit from
+--lookahead: off, on every other vector, or on every vector. --probes adds
+the model's probe trace to every record.
 
 With --jitter every reciprocal is replaced by another one within the slot
 contract, because the search must not depend on the reciprocal. Every
@@ -38,15 +60,19 @@ unbounded vector small enough for the exhaustive search is checked against
 it, and the script fails on a disagreement.
 """
 import argparse
+import json
 import os
 import random
 import sys
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "model"))
 
-from dump_eng import Case, channel_case, check_case, corner_cases, write_record  # noqa: E402
-from jsd_model import METRIC_MAX, search, symbol_index  # noqa: E402
+from dump_eng import (Case, channel_case, check_case, check_lookahead, corner_cases,  # noqa: E402
+                      exhaustive_size, probe_trace, set_lookahead, write_record)
+from jsd_model import METRIC_MAX, QAM_BITS, search, symbol_index  # noqa: E402
 from jsd_stimulus import channel_amplitude, random_channel  # noqa: E402
+
+CASE_DIR = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "tests", "cases", "eng")
 
 RECIP_TOLERANCE = 2.0 ** -12
 
@@ -382,6 +408,206 @@ def limit_set(rng):
     yield from traced_cases(rng, soft_case, replace_event, HAZARD_COUNT, HAZARD_TRIES)
 
 
+# LOOK-AHEAD
+LOOKAHEAD_UNBOUNDED_POINTS = 1 << 16
+
+
+def lookahead_set(rng):
+    for snr in (0, 4, 8, 12):
+        for nt, code in ((4, 2), (3, 3)):
+            for hard in (True, False):
+                for budget in (nt, 32, None):
+                    H = random_channel(rng, nt, nt, channel_amplitude([code] * nt))
+                    yield channel_case(rng, H, [code] * nt, snr, budget, hard, 12)
+    for nt in range(1, 9):
+        for code in range(1, 7):
+            for hard in (True, False):
+                for budget in (nt, 32, None):
+                    if budget is None and exhaustive_size([code] * nt) > LOOKAHEAD_UNBOUNDED_POINTS:
+                        continue
+                    nr = rng.randint(nt, 8)
+                    H = random_channel(rng, nr, nt, channel_amplitude([code] * nt))
+                    yield channel_case(rng, H, [code] * nt, rng.uniform(0, 24), budget, hard,
+                                       rng.choice([4, 32, 127]))
+    for nt in range(2, 9):
+        for budget in (nt, 32, 1024):
+            codes = [rng.randint(1, 6) for _ in range(nt)]
+            H = random_channel(rng, rng.randint(nt, 8), nt, channel_amplitude(codes))
+            yield channel_case(rng, H, codes, rng.uniform(5, 30), budget, rng.random() < 0.4,
+                               rng.choice([4, 32, 127]))
+
+
+def entry_numbers(trace, nt):
+    # entry of its level that each visit belongs to, numbered in search order
+    current = {nt: 0}
+    count = 1
+    numbers = []
+    for visit in trace:
+        numbers.append(current[visit.level])
+        if visit.outcome == "descend":
+            current[visit.level - 1] = count
+            count += 1
+    return numbers
+
+
+def entry_visits(trace, nt):
+    visits = {}
+    for number, entry in enumerate(entry_numbers(trace, nt)):
+        visits.setdefault(entry, []).append(number)
+    return visits
+
+
+def l1_event(case, result):
+    # The visit count shows a visit of (1,1) only when the budget does not
+    # end the search.
+    if case.budget is not None and result.visits >= case.budget:
+        return False
+    trace = result.trace
+    for numbers in entry_visits(trace, len(case.ybar)).values():
+        for position in range(2, len(numbers)):
+            before = trace[numbers[position - 1]]
+            visit = trace[numbers[position]]
+            if (case.codes[visit.level - 1] == 2
+                    and (before.rank_i, before.rank_q, before.probe) == (1, 0, (2, 2))
+                    and (visit.rank_i, visit.rank_q, visit.probe) == (0, 1, (1, 1))
+                    and before.probe_over and visit.probe_over
+                    and "removed" not in (before.outcome, visit.outcome)
+                    and position + 2 < len(numbers)):
+                # (2,0) comes next and is within, so its own probe makes no cut
+                # that would hide a visit of (1,1) after it, and the entry has
+                # a visit after it within the budget.
+                following = trace[numbers[position + 1]]
+                if (following.rank_i, following.rank_q) == (2, 0) and following.outcome != "removed":
+                    return True
+    return False
+
+
+def entry_cuts(trace, numbers, count):
+    cuts = {"D": count, "I": count, "Q": count}
+    for number in numbers:
+        visit = trace[number]
+        if visit.probe is not None and visit.probe_over:
+            cuts[visit.probe_phase] = min(cuts[visit.probe_phase], max(visit.probe))
+    return cuts
+
+
+def inside_cuts(cuts, rank_i, rank_q):
+    return rank_i < cuts["I"] and rank_q < cuts["Q"] and (rank_i < cuts["D"] or rank_q < cuts["D"])
+
+
+def l2_event(case, result):
+    # the pairs of the final ML path, each against the cuts of the earlier
+    # entries of its level
+    trace = result.trace
+    nt = len(case.ybar)
+    entries = entry_numbers(trace, nt)
+    by_entry = entry_visits(trace, nt)
+    path = {}
+    for number, visit in enumerate(trace):
+        if visit.outcome in ("descend", "leaf"):
+            path[visit.level] = number
+        if visit.outcome != "leaf":
+            continue
+        if [trace[path[k]].levels for k in range(1, nt + 1)] != [tuple(x) for x in result.x_levels]:
+            continue
+        for k in range(1, nt):
+            pair = trace[path[k]]
+            count = 1 << (QAM_BITS[case.codes[k - 1]] // 2)
+            earlier = sorted(set(entries[m] for m in range(path[k]) if trace[m].level == k))
+            if (len(earlier) >= 2 and earlier[-1] == entries[path[k]]
+                    and not inside_cuts(entry_cuts(trace, by_entry[earlier[0]], count),
+                                        pair.rank_i, pair.rank_q)):
+                return True
+    return False
+
+
+L3_PROBES = [((4, 4), True), ((2, 2), True), ((1, 1), False), ((4, 0), False), ((6, 0), False),
+             ((7, 0), False)]
+
+
+def l3_event(case, result):
+    trace = result.trace
+    for numbers in entry_visits(trace, len(case.ybar)).values():
+        probes = [(trace[number].probe, trace[number].probe_over) for number in numbers
+                  if trace[number].probe is not None]
+        if (case.codes[trace[numbers[0]].level - 1] == 3 and len(probes) > len(L3_PROBES)
+                and probes[:len(L3_PROBES)] == L3_PROBES and probes[len(L3_PROBES)][0] == (0, 4)):
+            return True
+    return False
+
+
+def l1_candidate(rng):
+    nt = rng.randint(1, 2)
+    H = random_channel(rng, nt, nt, channel_amplitude([2] * nt))
+    case = channel_case(rng, H, [2] * nt, rng.uniform(0, 20), rng.choice([None, 16, 32]),
+                        rng.random() < 0.5, 32)
+    case.C = rng.choice([METRIC_MAX, rng.randint(1, 3000)])
+    return case
+
+
+def l2_candidate(rng):
+    H = random_channel(rng, 3, 3, channel_amplitude([3] * 3))
+    return channel_case(rng, H, [3] * 3, rng.uniform(0, 12), None, True, 32)
+
+
+def l3_candidate(rng):
+    # A quadrature residual far outside the constellation makes the probes
+    # off the in-phase axis costly.
+    nt = rng.randint(1, 2)
+    H = random_channel(rng, nt, nt, channel_amplitude([3] * nt))
+    case = channel_case(rng, H, [3] * nt, rng.uniform(0, 20), rng.choice([None, 32, 64]),
+                        rng.random() < 0.3, 32)
+    case.C = rng.choice([METRIC_MAX, rng.randint(1, 30000)])
+    if rng.random() < 0.5:
+        k = rng.randrange(nt)
+        offset = rng.choice([-1, 1]) * rng.randint(0, 40) * max(1, case.R[k][k][0])
+        case.ybar[k] = (case.ybar[k][0], case.ybar[k][1] + offset)
+    return case
+
+
+FIXED_SETS = {
+    "l1": (l1_event, l1_candidate),
+    "l2": (l2_event, l2_candidate),
+    "l3": (l3_event, l3_candidate),
+}
+
+
+def find_cases(path, name, seed, count):
+    event, candidate = FIXED_SETS[name]
+    rng = random.Random(seed)
+    found = []
+    for tries in range(1, HAZARD_TRIES * 10 + 1):
+        case = candidate(rng)
+        case.lookahead = True
+        if event(case, case.search(trace=True)):
+            found.append({"R": case.R, "ybar": case.ybar, "perm": case.perm, "codes": case.codes,
+                          "budget": case.budget, "hard": case.hard, "C": case.C})
+            if len(found) == count:
+                break
+    if len(found) < count:
+        raise RuntimeError(f"only {len(found)} vectors with the event in {tries} tries")
+    # one vector a line
+    generator = f"dv/unit/eng/eng_cases.py --find {name} --seed {seed} --count {count}"
+    with open(path, "w") as out:
+        out.write(f'{{"generator": "{generator}",\n "vectors": [\n  ')
+        out.write(",\n  ".join(json.dumps(vector) for vector in found))
+        out.write("\n ]}\n")
+    print(f"{path}: {count} vectors in {tries} tries")
+
+
+def fixed_set(name):
+    event = FIXED_SETS[name][0]
+    with open(os.path.join(CASE_DIR, f"{name}.json")) as source:
+        vectors = json.load(source)["vectors"]
+    for number, vector in enumerate(vectors):
+        case = Case([[tuple(value) for value in row] for row in vector["R"]],
+                    [tuple(value) for value in vector["ybar"]], vector["perm"], vector["codes"],
+                    vector["budget"], vector["hard"], vector["C"], lookahead=True)
+        if not event(case, case.search(trace=True)):
+            raise RuntimeError(f"vector {number} of set {name} no longer shows its event")
+        yield case
+
+
 def jittered(rng, diagonal):
     # another reciprocal within the slot contract
     if diagonal == 0:
@@ -408,10 +634,19 @@ def main():
     parser.add_argument("out")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--set", choices=("small", "wide", "edge", "radius", "backtrack", "single",
-                                          "ties", "review", "masks", "drain", "limit"),
+                                          "ties", "review", "masks", "drain", "limit", "lookahead",
+                                          "l1", "l2", "l3"),
                         default="small")
     parser.add_argument("--jitter", action="store_true")
+    parser.add_argument("--lookahead", choices=("off", "alternate", "on"), default="off")
+    parser.add_argument("--probes", action="store_true")
+    parser.add_argument("--find", choices=tuple(FIXED_SETS))
+    parser.add_argument("--count", type=int, default=8)
     args = parser.parse_args()
+
+    if args.find:
+        find_cases(args.out, args.find, args.seed, args.count)
+        return 0
 
     rng = random.Random(args.seed)
     sets = {
@@ -426,20 +661,33 @@ def main():
         "masks": masks_set,
         "drain": drain_set,
         "limit": limit_set,
+        "lookahead": lookahead_set,
+        "l1": lambda rng: fixed_set("l1"),
+        "l2": lambda rng: fixed_set("l2"),
+        "l3": lambda rng: fixed_set("l3"),
     }
     cases = list(sets[args.set](rng))
+    if args.set == "lookahead":
+        set_lookahead(cases, "on")
+    elif args.set not in FIXED_SETS:
+        set_lookahead(cases, args.lookahead)
     mismatches = 0
     visits = 0
+    probes = 0
     with open(args.out, "w") as out:
         out.write(f"# engine vectors, set {args.set}, seed {args.seed}\n")
         for number, case in enumerate(cases):
-            result = search(case.R, case.ybar, case.codes, case.budget, case.hard, case.C, case.perm)
+            result = case.search(trace=args.probes)
             if not check_case(case, result):
                 mismatches += 1
                 print(f"vector {number}: the model and the exhaustive search disagree")
+            if not check_lookahead(case, result):
+                mismatches += 1
+                print(f"vector {number}: the look-ahead changes the unbounded search")
             visits += result.visits
+            probes += result.probes
             capture = Capture()
-            write_record(capture, case, result)
+            write_record(capture, case, result, probe_trace(result) if args.probes else None)
             text = "".join(capture.lines)
             if args.jitter:
                 nt = len(case.ybar)
@@ -449,7 +697,7 @@ def main():
                                  for row in text.split("\n"))
             out.write(text)
         out.write(f"z {len(cases):x}\n")
-    print(f"{args.out}: {len(cases)} vectors, {visits} visits in the model")
+    print(f"{args.out}: {len(cases)} vectors, {visits} visits and {probes} probes in the model")
     return 1 if mismatches else 0
 
 
