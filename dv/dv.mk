@@ -190,14 +190,16 @@ $(call qrd_unit_test,unit_qrd,--mode mix,)
 $(call qrd_unit_test,unit_qrd_rate4x4,--mode rate4 --count 200,+gap=0 +stall=0 +rate=8)
 $(call qrd_unit_test,unit_qrd_rate8x8,--mode rate8 --count 120,+gap=0 +stall=0 +rate=32)
 $(call qrd_unit_test,unit_qrd_reset,--mode mix,+reset_at=97)
-$(call eng_unit_test,unit_eng,--set small --jitter,)
-$(call eng_unit_test,unit_eng_wide,--set wide,)
-$(call eng_unit_test,unit_eng_edge,--set edge --jitter,)
-$(call eng_unit_test,unit_eng_junk,--set small,+junk=1 +ready=50 +gap=50)
-$(call eng_unit_test,unit_eng_stream,--set small,+ready=100 +gap=0 +grant=100 +foreign=0)
-$(call eng_unit_test,unit_eng_reset,--set small,+reset_at=40)
-$(call eng_unit_test,unit_eng_kill,--set small,+kill=20 +reset_at=60)
-$(call eng_unit_test,unit_eng_reset_idle,--set edge,+reset_idle=1)
+# Every other vector of these sets has the look-ahead on, so that vectors
+# with and without it share the engine.
+$(call eng_unit_test,unit_eng,--set small --jitter --lookahead alternate,)
+$(call eng_unit_test,unit_eng_wide,--set wide --lookahead alternate,)
+$(call eng_unit_test,unit_eng_edge,--set edge --jitter --lookahead alternate,)
+$(call eng_unit_test,unit_eng_junk,--set small --lookahead alternate,+junk=1 +ready=50 +gap=50)
+$(call eng_unit_test,unit_eng_stream,--set small --lookahead alternate,+ready=100 +gap=0 +grant=100 +foreign=0)
+$(call eng_unit_test,unit_eng_reset,--set small --lookahead alternate,+reset_at=40)
+$(call eng_unit_test,unit_eng_kill,--set small --lookahead alternate,+kill=20 +reset_at=60)
+$(call eng_unit_test,unit_eng_reset_idle,--set edge --lookahead alternate,+reset_idle=1)
 
 # Hazards of the engine's stage split, each on vectors whose model trace
 # shows the event
