@@ -743,6 +743,68 @@ until an RTL reaches it. Every other check passed in all four tests, and
 exactly at budget 4. The tests have not been run in ``make coverage``,
 whose 2-engine builds may not reach the same figures.
 
+Engine unit tests of the look-ahead
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The engine unit testbench (``dv/unit/eng``) loads vectors into one
+``jsd_eng`` and compares every result, and the sum of the visits, with the
+model's search. Each record carries the ``lookahead`` bit, which the
+testbench drives into the load header. The random sets of ``unit_eng``,
+``unit_eng_wide``, ``unit_eng_edge``, ``unit_eng_junk``, ``unit_eng_stream``,
+``unit_eng_reset``, ``unit_eng_kill`` and ``unit_eng_reset_idle`` have the bit
+set on every other vector, so that vectors with and without the probe share
+the engine's contexts.
+
+With ``+probes=1`` a monitor on the ports of ``u_pen`` compares every probe
+with the model's probe trace: the visit that carries it, its level, the PAM
+levels of the probe pair (``o_s1_probe_pam``) and its outcome
+(``i_upd_probe_over``). It also counts the visits of each vector at
+``i_upd_valid``, so that the visit count is checked per vector. The monitor
+needs searches that run to their end, so it is off in the tests with resets
+and kills.
+
+The vectors of ``unit_eng_l1``, ``unit_eng_l2`` and ``unit_eng_l3`` are fixed
+in ``dv/tests/cases/eng``. They were found by ``dv/unit/eng/eng_cases.py
+--find`` with seed 1 among random vectors, and each file names its command.
+Each time the test writes its expected values, the script checks that the
+model's trace of every fixed vector still shows its case, and stops if not.
+
+======================  ============================================  ===========================================
+test                    vectors                                       checks
+======================  ============================================  ===========================================
+``unit_eng_lookahead``  297 vectors, all with the probe: both test    results and visit sum against the model;
+                        workloads at 0, 4, 8 and 12 dB, hard and      every unbounded vector against the
+                        soft, budgets Nt, 32 and unbounded; Nt 1 to   exhaustive search, and against the model's
+                        8 at every QAM order, hard and soft,          search without the probe (same result, no
+                        budgets Nt and 32, and unbounded where the    more visits)
+                        exhaustive search has at most 2^16 points;
+                        mixed orders at Nt 2 to 8, budgets Nt, 32
+                        and 1024
+``unit_eng_l1``         8 vectors at Nt 2 with a 16-QAM level whose   every probe and the visits of each vector;
+                        visit of (1,0) probes (2,2) over and whose    a visit of (1,1) adds one visit
+                        visit of (0,1) probes (1,1) over, both
+                        visits kept, then (2,0) within and one more
+                        visit of that entry; the search ends before
+                        its budget (review case L1)
+``unit_eng_l2``         8 vectors, 3x3 64-QAM, hard, unbounded, in    results against the model and the
+                        which a pair on the ML path lies outside      exhaustive search, visit sum
+                        the cuts of the first entry of its level
+                        (review case L2)
+``unit_eng_l3``         8 vectors at Nt 2 with a 64-QAM level whose   every probe and the visits of each vector
+                        probes are (4,4) and (2,2) over, (1,1),
+                        (4,0), (6,0) and (7,0) within, then (0,4)
+                        (review case L3)
+======================  ============================================  ===========================================
+
+To see that the fixed vectors tell the review's faults apart, we planted each
+fault in a scratch copy of the model's search, which is not kept. The L1
+fault (the next diagonal built without the turn's cut) changed the visit
+count of all 8 vectors of ``unit_eng_l1``, the L2 fault (cuts and probe
+state kept into the next entry) gave a hard decision other than the
+exhaustive search's on all 8 vectors of ``unit_eng_l2``, and the L3 fault
+(phase Q started from the shared lower bound) changed the probes of all 8
+vectors of ``unit_eng_l3``.
+
 Cover points
 ------------
 
