@@ -448,6 +448,56 @@ the document and a unit test now reaches the case.
        0.1250 vectors per cycle, one matrix per 8 cycles. No count of QR
        handshakes over the window has been added.
 
+Look-ahead plan
+---------------
+
+The look-ahead of the search (the bisecting probe of horizontal visits) was
+reviewed once, before any of its design work, against the requirements, the
+whole plan and the reference paper. The plan and the specification carry
+each fix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Cover
+   * - L1. One 16-QAM level: the visit of (0,1), the last pair of diagonal
+       1, probes (1,1), which is over, so the diagonal cut falls from 2 to 1
+       in S4. Diagonal 2 was built in that S4 from masks formed a stage
+       earlier with the old cut, so (1,1) stayed alive and was visited two
+       turns later. Applying the cuts at the next pick instead could empty
+       the rest of a diagonal after S4 had decided that pairs were left.
+     - high
+     - ``jsd_pen`` forms the step of the visited level in four variants
+       (visited pair removed or not, probe cut made or not) in S2, searches
+       each in S3, and S4 picks one by the two compares. The current and
+       the next diagonal's masks are cleared outside the cuts.
+     - ``unit_eng_l1`` (every probe and the visit count of 8 fixed vectors
+       against the model), the assertion that every selected pair is alive
+       and inside the cuts in ``jsd_pen``, and the visit counts of every
+       look-ahead test against the model.
+   * - L2. 3x3 64-QAM, hard, unbounded: a cut made under one root pair
+       outlived the entry of its level, and the second entry, under another
+       root pair, never searched the subtree of the ML path's pair.
+     - high
+     - The probe phase, the bounds and the three cuts are reset with the
+       staircase at every entry of a level, and only fall within one entry.
+     - ``unit_eng_l2`` and ``top_lookahead_3x3_64`` (vectors whose ML path
+       crosses a cut of an earlier entry, against the exhaustive search),
+       the model self-test's L2 case, and the pen assertion that the cuts
+       only fall within one entry.
+   * - L3. 64-QAM with phase D ending at t = 1: one shared lower bound rose
+       to 7 in phase I, so phase Q made no probe, although (0,2) over would
+       have cut twelve pairs.
+     - medium
+     - The phase-D result t is kept in its own field, and both axis phases
+       start from it.
+     - ``unit_eng_l3`` (every probe of 8 fixed vectors against the model)
+       and the model self-test's L3 case.
+
 Engine stage split
 ------------------
 
