@@ -189,7 +189,7 @@ block reads a descriptor.
 offset  name             type  contents
 ======  ===============  ====  ============================================
 0x000   ``ID``           RO    0x4A534400
-0x004   ``VERSION``      RO    [15:0] version 0x0100, [16] build (0 mm,
+0x004   ``VERSION``      RO    [15:0] version 0x0101, [16] build (0 mm,
                                1 stream), [23:20] log2 of engines rounded
                                up, [31:24] number of engines
 0x008   ``CTRL``         RW    [0] ``ENABLE``: jobs are launched only while

@@ -820,7 +820,7 @@ class Generator:
     def start(self):
         self.emit("reset 8" if self.first_reset is None else f"reset_edges {self.first_reset:x}")
         self.apb_read(REG_ID, ID_VALUE)
-        self.apb_read(REG_VERSION, 0x10100 if self.build == "stream" else 0x0100, 0x1FFFF)
+        self.apb_read(REG_VERSION, 0x10101 if self.build == "stream" else 0x0101, 0x1FFFF)
         self.apb_read(REG_CONS_IDX, 0)
         self.apb_write(REG_IRQ_ENABLE, 0x7)
         self.apb_write(REG_PERF_CTRL, 0x1)

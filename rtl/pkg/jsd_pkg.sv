@@ -94,7 +94,7 @@ package jsd_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_RING = 12'h800;
 
   localparam logic [31:0] ID_VALUE = 32'h4A53_4400;
-  localparam logic [15:0] VERSION_VALUE = 16'h0100;
+  localparam logic [15:0] VERSION_VALUE = 16'h0101;
 
   // STATUS WORD BITS
   localparam int unsigned STAT_DONE = 8;

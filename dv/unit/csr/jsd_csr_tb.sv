@@ -226,7 +226,7 @@ module jsd_csr_tb
     // Access in the first cycle after reset: setup phase with reset released.
     rst_n = 1'b1;
     rd_check(REG_ID, ID_VALUE);
-    rd_check(REG_VERSION, {8'(ENGINES), 4'($clog2(ENGINES)), 4'd0, 16'h0100});
+    rd_check(REG_VERSION, {8'(ENGINES), 4'($clog2(ENGINES)), 4'd0, 16'h0101});
     rd_check(REG_CTRL, 32'd0);
     rd_check(REG_STATUS, 32'd0);
     rd_check(12'h028, 32'd0, 1'b1);
