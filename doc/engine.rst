@@ -475,7 +475,8 @@ register, one turn for the root, one turn per visited pair and one turn to
 end, so a context holds a vector for 4 (visits + 2) cycles plus the load.
 With the result buffer free, the last beat of the result is on the bus
 ceil(B/16) + 2 cycles after the end turn when the result bus is ready. A
-budget of 32 costs at most 136 cycles of search.
+budget of 32 costs at most 136 cycles of search. A probe takes no turn of its
+own, so these counts hold with ``lookahead`` set as well.
 
 ``make test TESTS=eng_bringup_rate`` measures issue slots of busy contexts per
 visit over 200 vectors of every size, and prints cycles per visit per
