@@ -22,7 +22,7 @@ from jsd_model import METRIC_MAX, reciprocal, search  # noqa: E402
 NT_MAX = 8
 R_W = 18
 YBAR_W = 28
-HDR_W = 24 + 4 + 1 + 1 + 11 + 8 * 3 + 6 + 6
+HDR_W = 24 + 4 + 1 + 1 + 11 + 1 + 8 * 3 + 6 + 6
 LEVEL_W = NT_MAX * 2 * R_W + 1 + 16 + 6 + 2 * YBAR_W + 3
 LOAD_W = 4 + 2 + 2 + 1 + 1 + HDR_W + 2 * LEVEL_W
 LANE_W = 25
@@ -65,7 +65,7 @@ def load_beats(case, recip):
     unbounded = case.budget is None
     perm = [case.perm[k] if k < nt else 0 for k in range(NT_MAX)]
     hdr = pack([(case.C, 24), (nt, 4), (case.hard, 1), (unbounded, 1),
-                (0 if unbounded else case.budget, 11)]
+                (0 if unbounded else case.budget, 11), (0, 1)]
                + [(perm[k], 3) for k in reversed(range(NT_MAX))] + [(0, 6), (0, 6)])
     beats = []
     pairs = (nt + 1) // 2

@@ -140,7 +140,7 @@ module jsd_eng_bringup_tb;
     if (!$value$plusargs("KILL=%d", kill_pct)) kill_pct = 0;
     if (!$value$plusargs("RESET_AT=%d", reset_at)) reset_at = 0;
     if (!$value$plusargs("TRACE=%d", trace_every)) trace_every = 0;
-    if ($bits(jsd_load_t) != 827 || $bits(jsd_res_t) != 538) begin
+    if ($bits(jsd_load_t) != 828 || $bits(jsd_res_t) != 538) begin
       $fatal(1, "record widths changed: load %0d result %0d", $bits(jsd_load_t), $bits(jsd_res_t));
     end
     read_vectors(path);
