@@ -751,9 +751,10 @@ The engine unit testbench (``dv/unit/eng``) loads vectors into one
 model's search. Each record carries the ``lookahead`` bit, which the
 testbench drives into the load header. The random sets of ``unit_eng``,
 ``unit_eng_wide``, ``unit_eng_edge``, ``unit_eng_junk``, ``unit_eng_stream``,
-``unit_eng_reset``, ``unit_eng_kill`` and ``unit_eng_reset_idle`` have the bit
-set on every other vector, so that vectors with and without the probe share
-the engine's contexts.
+``unit_eng_reset``, ``unit_eng_kill``, ``unit_eng_reset_idle`` and
+``unit_eng_kill_mid`` have the bit set on every other vector, so that vectors
+with and without the probe share the engine's contexts and a kill in
+mid-visit also meets a probe in flight.
 
 With ``+probes=1`` a monitor on the ports of ``u_pen`` compares every probe
 with the model's probe trace: the visit that carries it, its level, the PAM

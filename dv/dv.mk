@@ -190,6 +190,7 @@ $(call qrd_unit_test,unit_qrd,--mode mix,)
 $(call qrd_unit_test,unit_qrd_rate4x4,--mode rate4 --count 200,+gap=0 +stall=0 +rate=8)
 $(call qrd_unit_test,unit_qrd_rate8x8,--mode rate8 --count 120,+gap=0 +stall=0 +rate=32)
 $(call qrd_unit_test,unit_qrd_reset,--mode mix,+reset_at=97)
+
 # Every other vector of these sets has the look-ahead on, so that vectors
 # with and without it share the engine.
 $(call eng_unit_test,unit_eng,--set small --jitter --lookahead alternate,)
@@ -204,7 +205,9 @@ $(call eng_unit_test,unit_eng_reset_idle,--set edge --lookahead alternate,+reset
 # Hazards of the engine's stage split, each on vectors whose model trace
 # shows the event
 $(foreach s,radius backtrack single ties review limit,$(call eng_unit_test,unit_eng_$(s),--set $(s) --jitter,))
-$(call eng_unit_test,unit_eng_kill_mid,--set backtrack,+kill_mid=70)
+# Every other vector of the kills in mid-visit has the look-ahead on, so that
+# a kill also meets a probe in flight.
+$(call eng_unit_test,unit_eng_kill_mid,--set backtrack --lookahead alternate,+kill_mid=70)
 $(call eng_unit_test,unit_eng_masks,--set masks,+serial=1)
 
 # Four results queued at the result buffer: from the first load beat to the
