@@ -742,12 +742,14 @@ becomes (lo + m) >> 1.
   together with the staircase. Like the rest of the level, the fields carry
   no reset and have a meaning only while the level's pairs-left flag is set.
 * A probe update chains the phase moves in one write, so a stored level in
-  phase D, I or Q always has lo < hi and a probe strictly between them.
+  phase D, I or Q always has lo < hi, and its probe rank lies above lo and
+  at most hi.
 * The alive mask of the current diagonal always lies inside the cuts. The
   update that makes a cut applies it to that mask, and every new diagonal
   is cleared outside the cuts. The staircase step alone would keep
   (m_D, m_D), whose two lower neighbours are inside the diagonal cut, and
-  (m_I, 0) and (0, m_Q), whose second neighbours are off the grid. The
+  (m_I, 0) and (0, m_Q), which have one lower neighbour off the grid and
+  the other inside the limit. The
   open mask, the selection of the pair above and the pairs-left flag
   therefore need nothing new, and a cut that empties a level clears its
   flag in the update that makes it.
@@ -812,7 +814,9 @@ period, so its worst paths run from port to port (the selection into
 ``o_sel_rank_q``, -579.0 ps, and -473.5 ps without the look-ahead) and say
 little about the engine, where these ports are registers or short paths.
 Its paths into the level state from the outcome index (``i_upd_ctx``) lost
-260 ps, from the cut masks of the current diagonal that now sit between
-the level read and the staircase step, while the paths from the probe's
-compare end with +501.3 ps. The engine has not been synthesized with the
-look-ahead.
+260 ps (-429.4 ps against -169.0 ps). The cut mask of the current diagonal,
+formed from the level read ahead of the staircase step, is the likely
+cause, but the path was not traced. In the engine this index is a register
+of S4 and the late inputs are the two compares, and the paths from the
+probe's compare end with +501.3 ps. The engine has not been synthesized
+with the look-ahead.
