@@ -11,6 +11,77 @@ a line-oriented test file, drives the block and compares. Neither the
 generator nor the testbench looks at the RTL, and no expected value comes
 from the design.
 
+Reference model
+---------------
+
+The model in ``dv/model`` is written from the specification alone.
+``make model_selftest`` checks it against hand-worked levels, small jobs and
+the exhaustive fixed-point search of ``dv/model/jsd_exhaustive.py``. Both
+test lists run it.
+
+Look-ahead
+~~~~~~~~~~
+
+``search(..., lookahead=True)`` adds the probe of the specification's section
+"Look-ahead". Every entry of a level builds a new level state, which holds the
+probe phase, the bounds, the phase-D result and the three cuts beside the
+staircase. A probe's cut is cleared from the alive mask of the current
+diagonal when it is made, and the step to the next diagonal drops the pairs
+outside the cuts. The model asserts that every pair it selects is inside the
+cuts and that a cut never rises within one entry. Each visit in the trace
+carries its probe (phase, ranks, levels, metric and outcome), and the result
+counts probes apart from visits. The descriptor field ``lookahead`` (word 0
+bit 11, ``lookahead=1`` in a job line) reaches the search through
+``run_job``.
+
+``make model_selftest`` adds these checks:
+
+* The bisection order on one level state: a 64-QAM level whose phase D ends
+  at t = 1 probes (4,0), (6,0), (7,0) and then (0,4), a 16-QAM level with
+  t = L-1 goes from D to done in one update, and 4-QAM makes one probe per
+  phase.
+* The assertion itself: a pair left alive outside a cut trips it.
+* Three fixed vectors that ``dv/model/lookahead_cases.py`` found by search
+  (the cases are in the table below). The script's finder must still
+  return the re-entry vector from its seed.
+* With an unbounded budget, look-ahead on and off give the same x_ML, λ_ML and
+  λ̄ and never more visits with it on. This runs on both workloads at 0, 6
+  and 12 dB, hard and soft with clip 127, each also checked against the
+  exhaustive search, and on 96 vectors over Nt 1 to 8 with every QAM order
+  alone and mixed, hard and soft, at an SNR that rises with the order so
+  that unbounded searches stay short.
+* With a bounded budget the look-ahead changes the result of at least one
+  vector, every result keeps the metric of its own x_ML, and no search goes
+  over its budget.
+* ``run_job`` passes the bit: the random jobs alternate it and every vector
+  equals a direct search with the same bit.
+
+====================  ==========================================  ==========================================
+case                  vector                                      check
+====================  ==========================================  ==========================================
+last pair             Nt = 1, 16-QAM, soft. The visit of (0,1),   (1,1) is never visited, the trace with
+                      the last pair of diagonal 1, probes (1,1)   look-ahead equals the trace without it
+                      and it is over.                             less (1,1), and there is one visit less.
+re-entry              3x3 64-QAM, hard, unbounded. Level 2 is     Result equal to the exhaustive ML and to
+                      entered again, and the ML path takes a      the search without look-ahead.
+                      pair there that an earlier entry's cuts
+                      exclude.
+axis                  Nt = 1, 64-QAM, soft. Probes (4,4) and      The next probe is (0,4) in phase Q.
+                      (2,2) over, (1,1), (4,0), (6,0) and (7,0)
+                      within.
+====================  ==========================================  ==========================================
+
+``make lookahead-figures`` (outside CI) runs 1,000 vectors per workload and
+SNR at 0 to 12 dB in steps of 2, with the channels and noise of
+``dv/model/llr_accuracy.py`` (ten vectors per channel, clip 127, one LSB
+equal to 0.5 LLR units, soft output). Every vector is searched with an
+unbounded budget with look-ahead off and on, and the run fails on any vector
+whose result differs or whose visits rise. The same vectors at budget 32
+give the share of unclipped LLRs within 1 LSB of the floating-point max-log
+reference, as ``llr_accuracy.py`` counts it. The table goes to
+``lookahead/lookahead_figures.txt`` in the build folder. ``JOBS`` sets the
+number of processes and ``LOOKAHEAD_VECTORS`` the vectors per point.
+
 Testbench
 ---------
 

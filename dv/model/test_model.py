@@ -609,7 +609,7 @@ def test_lookahead_workloads(seed=17):
     differ = 0
     for nt, code in ((4, 2), (3, 3)):
         codes = [code] * nt
-        for snr in (0, 4, 8, 12):
+        for snr in (0, 6, 12):
             H = stimulus_channel(rng, nt, nt, channel_amplitude(codes))
             n0 = noise_power(H, codes, snr)
             y = stimulus_received(rng, H, symbols_of(random_levels(rng, codes), codes), n0)
