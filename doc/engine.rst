@@ -27,18 +27,22 @@ Structure
 module             contents
 =================  ===========================================================
 ``jsd_eng``        context states, visit counts, path and parent metrics,
-                   issue rotation, kill register, S1 checks, stage registers,
-                   stack of partial sums, requests
-``jsd_eng_load``   load register, vector slots, their prefetch for S1, R RAM
-``jsd_eng_turn``   S4 decision, turn registers, pair above, level, pair and
-                   digits of S1, RAM read address copies
+                   issue rotation, kill register, S1 checks, stage registers
+                   and probe flags, stack of partial sums, requests
+``jsd_eng_load``   load register, vector slots, their prefetch for S1 (the
+                   ``lookahead`` bit included), R RAM
+``jsd_eng_turn``   S4 decision and probe compare, turn registers, pair above,
+                   level, pair and digits of S1, digits of the probe, RAM
+                   read address copies
 ``jsd_eng_calc``   S2 and S3 arithmetic: digit copies and row gates,
-                   residuals, costs, child partial sums, child u
+                   residuals and costs of the pair and the probe, child
+                   partial sums, child u
 ``jsd_eng_slice``  slice estimate of the child in S3 and S4, and its exact
                    choice in the next S1
 ``jsd_pen``        per context and level: diagonal, alive mask, limit, code,
-                   slice and direction, pairs-left flag; the candidate next
-                   pairs of a visit
+                   slice and direction, pairs-left flag, probe phase, bounds
+                   and cuts; the probe pair and the candidate next pairs of a
+                   visit
 ``jsd_llr``        per context: x_ML, λ_ML, tie key, λ̄ of every bit; the parts
                    of the two radii; leaf update with clipping
 ``jsd_eng_out``    result queue and capture into the result buffer
@@ -62,9 +66,12 @@ S1     Context checks: state, kill, budget and the pairs-left flag of the
        estimate (below). R RAM and stack read at the level. The pair is
        recoded into signed digits (a 6-bit add). Gates for the rows of S2
        are formed. ``jsd_pen``: the visited level's state and the lowest
-       level above it with pairs left. ``jsd_llr``: the two radius masks.
+       level above it with pairs left, and on a horizontal visit of a
+       look-ahead context the probe pair, whose levels are recoded into
+       digits like the pair's. ``jsd_llr``: the two radius masks.
 S2     Residuals of both dimensions, as e, e + 8 and 8 - e (three trees
-       per dimension). Child partial sums P - R[l][k] x of the rows below
+       per dimension), for the pair and again for the probe from the same
+       b and diagonal. Child partial sums P - R[l][k] x of the rows below
        the level (one carry-save tree per component, without its final
        add). Child u (one tree per component). ``jsd_pen``: the visited
        level's next state for both outcomes of the compare, and the open
@@ -74,7 +81,7 @@ S2     Residuals of both dimensions, as e, e + 8 and 8 - e (three trees
        24 values).
 S3     Final adds of the child partial sums and their stack write. Rounded
        magnitudes q of the residuals and costs d = q^2 >> 8 (one 15 x 15
-       square each). Product of the child u and the reciprocal (24 x 9).
+       square each, four with the probe's). Product of the child u and the reciprocal (24 x 9).
        Parent metric T of the level. ``jsd_pen``: open mask and highest-set
        search for both outcomes, and for the pair above its quadrature rank
        (the diagonal less the in-phase rank, a 7-bit subtraction) and its
@@ -82,10 +89,12 @@ S3     Final adds of the child partial sums and their stack write. Rounded
        ``jsd_llr``: two more levels of both maxima (24 to 6 values), the
        parts of the two radii.
 S4     s = T + d_I + d_Q, compared with every part of both radii (one tree
-       per part), and Tc = min(s, MAX). Slice estimate of the child (a shift
+       per part), and Tc = min(s, MAX). The probe's sum compared with every
+       part of the level radius in the same way. Slice estimate of the child (a shift
        and a 7-bit increment). Turn registers, path, parent metric and
        context state by the outcome. ``jsd_pen``: quadrature ranks and
-       zig-zag levels of the candidates, the level's new state, entry of
+       zig-zag levels of the candidates for both outcomes of the pair and
+       of the probe, the level's new state with the probe's cut, entry of
        the child. ``jsd_llr``: leaf decision.
 S5     λ̄ of every bit after a leaf, compared with Tc and with the clip
        level at once. This stage overlaps S1 of the next turn of the same
@@ -106,7 +115,9 @@ The stages come to about two adds as follows.
   signed digits and Gray codes of the three candidates are formed beside
   the compares, and ``jsd_llr`` compares the Gray code of every candidate
   with x_ML before the choice, so the choice is the last select of each
-  path that it starts.
+  path that it starts. The probe's digits are formed from the levels that
+  ``jsd_pen`` gives for the probe pair, with the same 6-bit add as the
+  pair's, and go only into registers of S2.
 * S2: every tree is one carry-propagate add behind at most 16 operands
   (six levels of full adders), and the child partial sums stop before the
   add, as a sum and a carry for S3. The residual is formed three times in
@@ -119,10 +130,15 @@ The stages come to about two adds as follows.
   tree first. In the residuals b from the stack read joins at the last
   level, and in the child u the rows from registers (c L, -c and the ones of
   the inverted rows) take two levels of their own.
+  The probe's residuals are the same three trees per dimension as the
+  pair's, behind their own copies of the digits, of the diagonal and of the
+  gates of the level row, so the pair's nets carry no more load than
+  without the probe. Only the gated rows of the stack read drive one more
+  gate per bit.
   The λ̄ maxima take two compare levels behind an AND-OR context select.
   Each compare is formed from two 12-bit halves, a compare and an equality
   each, instead of one 24-bit chain.
-* S3: the square and the estimate product are one tree and one add each, in
+* S3: the squares and the estimate product are one tree and one add each, in
   parallel, and the partial sums one add. The estimate product is written
   as three 8 x 9 products of the parts of u, each with its own copy of the
   mantissa. The maxima take two more compare levels. ``jsd_pen`` forms the
@@ -130,7 +146,11 @@ The stages come to about two adds as follows.
   zig-zag levels.
 * S4: every compare of s with a part is one tree of four operands, and the
   compares are combined by an AND of at most seven terms. Tc is a tree of
-  three operands beside them. The estimate's shift and increment are
+  three operands beside them. The probe's compares are the same trees,
+  with a copy of T of their own, and run beside the pair's. The next pair
+  of the visited level is picked from four variants: the probe's outcome
+  picks the two of its cut, and the pair's outcome makes the last select,
+  so its path has the same depth as without the probe. The estimate's shift and increment are
   narrow.
 * S5: every λ̄ of the context is compared with Tc and with the clip level
   in parallel, and Tc and the old λ_ML are clipped apart, so the new value
@@ -166,7 +186,9 @@ therefore keeps such selects out of long paths:
   component, the half select of the R word per row and component, the
   gates of the child's element of R (one per six bits), the mantissa per
   part of u and dimension, the slice estimate for the candidates, and the
-  context select and write enable of S5 per level.
+  context select and write enable of S5 per level. The probe has the same
+  copies of its digits, its two diagonals and gates of the level row, and
+  a copy of T in S4.
 * The read addresses of the R RAM and the stack come from their own copies
   of the issue counter and the level, because the macro pins would else
   load the registers that S1 reads (-178 ps in one run).
@@ -230,8 +252,10 @@ S4 picks the next turn's level and pair from four cases, in this order:
    are the exact slice, chosen in S1 of the next turn from the estimate
    that S4 registers.
 2. The visited level still has a pair after the outcome: that pair. The
-   pen has computed it in S2 to S4 for both outcomes (the visited pair
-   removed or kept), and the compare picks one.
+   pen has computed it in S2 to S4 for the four outcomes of the visited
+   pair (removed or kept) and the probe (a cut made or not), and the two
+   compares pick one. Without a probe the variants of a cut equal the
+   others.
 3. Otherwise the lowest level above the visited one with pairs left: its
    next pair from its stored state, found in S1 to S3.
 4. Otherwise none, and the next turn ends the search.
@@ -259,7 +283,8 @@ harness, which apply the outcome in that cycle. The engine reads it only
 in an assertion that the S3 rank equals it.
 
 The state of the levels above the visited one cannot change between S1 and
-S4, since only S4 of the same context writes it. The visited level's state
+S4, since only S4 of the same context writes it. This includes the probe
+phase, bounds and cuts of every level. The visited level's state
 is likewise fixed from S1 to S4.
 
 A backtrack over several levels needs no extra turn. The levels between
@@ -396,7 +421,9 @@ covers this queue (Jungfrau-SD microarchitecture, section Admission, and
 
 ``o_perf_busy`` is high in the cycle after an issue slot that belongs to a
 context in ROOT or SEARCH, and ``o_perf_visit`` in the cycle after S1 issues
-a visit.
+a visit. A probe rides on the visit that carries it and is not a visit of
+its own, so it adds nothing to the visit count, the budget check or either
+output.
 
 Broadcast inputs and RAM timing
 -------------------------------
@@ -476,8 +503,15 @@ stage split and of the timing changes are listed with their covers in the
 design review (Design review, sections Engine stage split and Engine
 timing changes).
 
+The look-ahead runs at the top level (``top_lookahead_*`` and
+``stream_lookahead_*``), whose jobs set ``lookahead`` and compare every
+result and the PAIRS count with the model.
+
 Synthesis
 ---------
+
+Every figure in this section is of the engine without the look-ahead probe.
+The engine with the probe has not been synthesized.
 
 Each engine figure below was measured at the slow corner with the project
 SDC, with the synthesis settings that read the ASAP7 technology, cell and
@@ -654,6 +688,9 @@ written here and reviewed before its RTL changes.
 Known weaknesses
 ----------------
 
+* The look-ahead probe adds six residual trees, two squares, seven compare
+  trees and their copies of digits and gates to every engine, and neither
+  its area nor its timing has been measured (see Synthesis).
 * The engine keeps λ̄ and the result in flops, so it is large. The R RAM
   takes eleven 32-word macros for 16 words, half of each macro unused.
 * The engine meets 360 MHz alone by 65.9 ps, and misses in the full build
@@ -663,3 +700,118 @@ Known weaknesses
 * Four contexts of one engine that end close together with long results
   queue at the result buffer, as described under Contexts. The 29-cycle
   worst case was worked out by hand, and no proof covers six-beat results.
+
+Look-ahead in the enumerator
+----------------------------
+
+Every level of ``jsd_pen`` carries the bisection of the specification
+(section "Look-ahead") beside its staircase. The engine asks for a probe in
+S1 of each horizontal visit of a job with ``lookahead`` set
+(``i_s1_probe``). The pen answers in the same cycle with ``o_s1_probe`` and
+the zig-zag levels of the probe pair, and the engine returns the probe's
+compare with the outcome of the visit in S4 (``i_upd_probe``,
+``i_upd_probe_over``). With ``i_s1_probe`` held low no probe is made, every
+cut stays at L, and the enumerator works as it did before the look-ahead.
+
+State per level
+~~~~~~~~~~~~~~~
+
+===============  =====  ======================================================
+field            bits   contents
+===============  =====  ======================================================
+``phase``        2      ``PROBE_D``, ``PROBE_I``, ``PROBE_Q`` or ``PROBE_DONE``
+``lo``           6      lower bound of the bisection
+``t``            6      result of phase D
+``rank``         6      rank d of the next probe
+``m_d``          7      diagonal cut m_D, L when nothing is cut
+``m_i``          7      in-phase limit m_I
+``m_q``          7      quadrature limit m_Q
+===============  =====  ======================================================
+
+We keep no hi. In every phase hi equals the cut of that phase less one,
+because both start at L-1 and L and a probe over sets both from d, so the
+bisection takes its upper bound from the cut and d = (lo + hi + 1) >> 1
+becomes (lo + m) >> 1.
+
+* The rank of the next probe is worked out when the state is written. S1
+  only reads it and turns it into levels with the stored slice and
+  direction, which a level has by its first horizontal visit. The pair is
+  (d, d), (d, 0) or (0, d) by phase, and rank 0 is the slice itself.
+* Entry sets phase D, lo = 0, the rank to L/2 and the three cuts to L
+  together with the staircase. Like the rest of the level, the fields carry
+  no reset and have a meaning only while the level's pairs-left flag is set.
+* A probe update chains the phase moves in one write, so a stored level in
+  phase D, I or Q always has lo < hi and a probe strictly between them.
+* The alive mask of the current diagonal always lies inside the cuts. The
+  update that makes a cut applies it to that mask, and every new diagonal
+  is cleared outside the cuts. The staircase step alone would keep
+  (m_D, m_D), whose two lower neighbours are inside the diagonal cut, and
+  (m_I, 0) and (0, m_Q), whose second neighbours are off the grid. The
+  open mask, the selection of the pair above and the pairs-left flag
+  therefore need nothing new, and a cut that empties a level clears its
+  flag in the update that makes it.
+
+Outcome variants
+~~~~~~~~~~~~~~~~
+
+The next pair of the visited level depends on two compares of S4: the
+visited pair against the level radius, which removes it, and the probe,
+which can make a cut. The pen forms the step of the level for all four
+outcomes and the engine picks one with the index {probe cut made, pair
+removed}.
+
+=======  =========  =======  ================================================
+variant  probe cut  removed  formed
+=======  =========  =======  ================================================
+0        no         no       step in S2, highest-set search in S3, ranks and
+                             levels in S4
+1        no         yes      as variant 0
+2        yes        no       as variant 0, from the alive mask with the
+                             probe's cut and the next diagonal inside it
+3        yes        yes      as variant 2
+=======  =========  =======  ================================================
+
+S2 forms the cuts that the probe would make from the registered phase and
+rank, one mask of the current diagonal with them, and the masks of the next
+diagonal inside the old and the new cuts. A visit without a probe gives
+variants 2 and 3 equal to 0 and 1, which the pen asserts.
+
+The state written in S4 still comes from the stored level and the outcome
+ports, so a checker can apply an outcome in the selection cycle as before.
+Both cut variants of the step and both outcomes of the bisection are formed
+from the stored level, and the probe's compare picks among them after the
+removal has entered, which adds one 2-to-1 select to the path from the S4
+compare into the level state.
+
+Stage budget
+~~~~~~~~~~~~
+
+The look-ahead adds no add wider than 8 bits to any stage of the pen, and
+the selection of the pair above (``o_sel_*``) reads no look-ahead field.
+
+* S1: the level read that S2 already takes, a select of the probe rank by
+  phase and two rank-to-level conversions of 6 bits. The engine's digit
+  recode follows.
+* S2: two 8-bit subtractions per mask for the cut edges, a constant compare
+  per position, and four staircase steps side by side instead of two. Each
+  step is still a compare per position, a 64-bit OR and two mask ANDs.
+* S3: four highest-set searches of six select levels instead of two.
+* S4: eight rank-to-level conversions instead of four. The state write
+  adds the bisection (a 7-bit sum and compare, and a halving) beside the
+  staircase steps, and the select by the probe's compare at the end.
+
+The level state grows by 41 bits, or 1,312 flops for the 32 levels of an
+engine. The S2 copies of the probe state and the two extra variants of S3
+and S4 add 214 flops.
+
+Synthesized alone (``make synth-units UNIT=jsd_pen``), the pen has 29,561
+cells and 4,931 registers, against 18,982 and 3,409 for the same run on
+the pen without the look-ahead. The run alone gives every port 40% of the
+period, so its worst paths run from port to port (the selection into
+``o_sel_rank_q``, -579.0 ps, and -473.5 ps without the look-ahead) and say
+little about the engine, where these ports are registers or short paths.
+Its paths into the level state from the outcome index (``i_upd_ctx``) lost
+260 ps, from the cut masks of the current diagonal that now sit between
+the level read and the staircase step, while the paths from the probe's
+compare end with +501.3 ps. The engine has not been synthesized with the
+look-ahead.

@@ -453,7 +453,69 @@ test                           checks
                                read address, rung 0 to 300 cycles after a 1x8
                                reuse-255 job whose y takes the read credits, at
                                a fixed read latency of 200 (below)
+``top_lookahead_4x4_16``       look-ahead at 4x4 16-QAM LLR, budget 32 at 12
+                               and 6 dB and unbounded at 12 and 0 dB, with
+                               ``PAIRS`` against the model's visits
+``top_lookahead_3x3_64``       look-ahead at 3x3 64-QAM, unbounded, hard at 12
+                               and 0 dB and LLR at 6 dB, every vector also
+                               against the exhaustive search, with ``PAIRS``,
+                               and at least one vector whose ML path crosses
+                               a cut of an earlier entry of its level (below)
+``top_lookahead_alternate``    ten jobs in one doorbell, the look-ahead off
+                               and on in turn over the same vectors (below),
+                               budgets 16, 32 and unbounded, with ``PAIRS``
+``top_lookahead_mixed_nt8``    look-ahead at Nt 8 with mixed orders per
+                               stream, budgets 64, 256 and 1024, 1/σ² per
+                               subcarrier, then the first job again without
+                               it, with ``PAIRS``
+``top_lookahead_budget_nt``    look-ahead with budgets of Nt, where no probe
+                               is made, and of Nt + 1 and Nt + 2, over Nt 1 to
+                               8, with ``PAIRS``
+``top_lookahead_corner_4096``  look-ahead with 4096-QAM corner symbols at Nt
+                               1 and 2, unbounded and budget 64, with
+                               ``PAIRS``
+``top_lookahead_abort``        abort after 40 dispatches of three look-ahead
+                               jobs, one of them unbounded at 3 dB, then a
+                               new look-ahead job
+``top_lookahead_kill``         a y read error in the middle of the second of
+                               three look-ahead jobs, the others checked
+                               bit-exact
+``top_lookahead_random``       20 look-ahead jobs of random shape in two
+                               doorbells, the bit drawn per job in the first,
+                               with ``PAIRS``
+``top_lookahead_util_4x4_16``  engine utilization of at least 90% with the
+                               look-ahead on, at the point and window of
+                               ``top_util_4x4_16``
 =============================  ===============================================
+
+The look-ahead tests set the descriptor's ``lookahead`` bit with
+``lookahead=1`` on a job line, and every expected value comes from the
+model's look-ahead search. A job line ``same=K`` makes a job on the H and y
+regions of the earlier job K, so it detects the same vectors with a few
+fields changed (``lookahead``, ``budget``, ``out``, ``clip``, ``irq``) and
+writes to its own region. Where the two jobs differ only in the bit and the
+budget is unbounded, the generator refuses a model that gives them different
+outputs or makes more visits with the look-ahead in any vector, and it
+prints the visits of both jobs in every case. ``PAIRS`` is read at every
+wait of a test without a kill, as with ``check_pairs``, and must equal the
+sum of the model's visits, in which a probe does not count.
+
+A level's cuts belong to one entry of the level. A scenario line
+``need_reentry_cut N`` makes the generator trace every look-ahead vector in
+the model, follow the cuts of each entry, and count the vectors whose ML
+path runs through a pair outside the cuts that the earlier entries of its
+level had left. Generation fails below N, so the case stays in the test
+whatever the draws. With the seed of the list, ``top_lookahead_3x3_64`` has
+two such vectors (job 1, subcarriers 4 and 7). In a scratch copy of the
+model whose levels kept their cuts across entries, subcarrier 4 came out
+with another hard decision and subcarrier 7 did not.
+
+The generator prints, for every ``same=`` job, the probes of the job and the
+visits and differing output records of both jobs. In
+``top_lookahead_alternate`` the look-ahead changed 8 of the 24 LLR records
+at budget 32, with 491 probes, and cut the visits of the unbounded jobs from
+2834 to 2730 (3x3 64-QAM) and from 6916 to 6480 (4x4 16-QAM) with the same
+outputs.
 
 Steady vector rate at reuse 1
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -814,6 +876,68 @@ until an RTL reaches it. Every other check passed in all four tests, and
 exactly at budget 4. The tests have not been run in ``make coverage``,
 whose 2-engine builds may not reach the same figures.
 
+Engine unit tests of the look-ahead
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The engine unit testbench (``dv/unit/eng``) loads vectors into one
+``jsd_eng`` and compares every result, and the sum of the visits, with the
+model's search. Each record carries the ``lookahead`` bit, which the
+testbench drives into the load header. The random sets of ``unit_eng``,
+``unit_eng_wide``, ``unit_eng_edge``, ``unit_eng_junk``, ``unit_eng_stream``,
+``unit_eng_reset``, ``unit_eng_kill`` and ``unit_eng_reset_idle`` have the bit
+set on every other vector, so that vectors with and without the probe share
+the engine's contexts.
+
+With ``+probes=1`` a monitor on the ports of ``u_pen`` compares every probe
+with the model's probe trace: the visit that carries it, its level, the PAM
+levels of the probe pair (``o_s1_probe_pam``) and its outcome
+(``i_upd_probe_over``). It also counts the visits of each vector at
+``i_upd_valid``, so that the visit count is checked per vector. The monitor
+needs searches that run to their end, so it is off in the tests with resets
+and kills.
+
+The vectors of ``unit_eng_l1``, ``unit_eng_l2`` and ``unit_eng_l3`` are fixed
+in ``dv/tests/cases/eng``. They were found by ``dv/unit/eng/eng_cases.py
+--find`` with seed 1 among random vectors, and each file names its command.
+Each time the test writes its expected values, the script checks that the
+model's trace of every fixed vector still shows its case, and stops if not.
+
+======================  ============================================  ===========================================
+test                    vectors                                       checks
+======================  ============================================  ===========================================
+``unit_eng_lookahead``  297 vectors, all with the probe: both test    results and visit sum against the model;
+                        workloads at 0, 4, 8 and 12 dB, hard and      every unbounded vector against the
+                        soft, budgets Nt, 32 and unbounded; Nt 1 to   exhaustive search, and against the model's
+                        8 at every QAM order, hard and soft,          search without the probe (same result, no
+                        budgets Nt and 32, and unbounded where the    more visits)
+                        exhaustive search has at most 2^16 points;
+                        mixed orders at Nt 2 to 8, budgets Nt, 32
+                        and 1024
+``unit_eng_l1``         8 vectors at Nt 2 with a 16-QAM level whose   every probe and the visits of each vector;
+                        visit of (1,0) probes (2,2) over and whose    a visit of (1,1) adds one visit
+                        visit of (0,1) probes (1,1) over, both
+                        visits kept, then (2,0) within and one more
+                        visit of that entry; the search ends before
+                        its budget (review case L1)
+``unit_eng_l2``         8 vectors, 3x3 64-QAM, hard, unbounded, in    results against the model and the
+                        which a pair on the ML path lies outside      exhaustive search, visit sum
+                        the cuts of the first entry of its level
+                        (review case L2)
+``unit_eng_l3``         8 vectors at Nt 2 with a 64-QAM level whose   every probe and the visits of each vector
+                        probes are (4,4) and (2,2) over, (1,1),
+                        (4,0), (6,0) and (7,0) within, then (0,4)
+                        (review case L3)
+======================  ============================================  ===========================================
+
+To see that the fixed vectors tell the review's faults apart, we planted each
+fault in a scratch copy of the model's search, which is not kept. The L1
+fault (the next diagonal built without the turn's cut) changed the visit
+count of all 8 vectors of ``unit_eng_l1``, the L2 fault (cuts and probe
+state kept into the next entry) gave a hard decision other than the
+exhaustive search's on all 8 vectors of ``unit_eng_l2``, and the L3 fault
+(phase Q started from the shared lower bound) changed the probes of all 8
+vectors of ``unit_eng_l3``.
+
 Cover points
 ------------
 
@@ -861,6 +985,8 @@ budget Nt, 32, 1024 and unbounded          ``cg_job.cp_budget``                s
 reuse 1, 4 and a short last group          ``cg_job.cp_reuse``,                scenarios
                                            ``cg_job.cp_short_group``
 1/σ² per job, per subcarrier and 0         ``cg_job.cp_sigma``                 scenarios
+look-ahead off and on, every budget kind   ``cg_job.x_lookahead_budget``       scenarios
+                                                                               (``top_lookahead_*``)
 every status flag and interrupt bit        ``cg_status``, ``cg_irq_status``,   status and ``IRQ_STATUS`` checks
                                            ``cg_irq_line``
 abort and reset with every context full    ``cg_kill.x_kind_fill``             ``top_abort_full``,
@@ -1544,6 +1670,18 @@ test                           checks
                                (seeds 1 and 2) and from all ones
 ``stream_reset_ring_access``   the reset falls during ring window accesses,
                                as ``top_reset_ring_access``
+``stream_lookahead_<case>``    the mm look-ahead scenarios but the kill and
+                               the utilization (``4x4_16``, ``3x3_64``,
+                               ``alternate``, ``mixed_nt8``, ``budget_nt``,
+                               ``corner_4096``, ``abort`` and ``random``),
+                               with the sink's ``tready`` low one cycle in four
+``stream_lookahead_kill``      a wrong subcarrier on input beat 40 of the
+                               second of three look-ahead jobs, the others
+                               checked bit-exact
+``stream_lookahead_util_*``    engine utilization with the look-ahead on, at
+                               the point of ``stream_util_4x4_16``
+                               (``_4x4_16``), listed as known for the same
+                               input limit
 =============================  ===============================================
 
 Status

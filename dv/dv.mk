@@ -190,14 +190,16 @@ $(call qrd_unit_test,unit_qrd,--mode mix,)
 $(call qrd_unit_test,unit_qrd_rate4x4,--mode rate4 --count 200,+gap=0 +stall=0 +rate=8)
 $(call qrd_unit_test,unit_qrd_rate8x8,--mode rate8 --count 120,+gap=0 +stall=0 +rate=32)
 $(call qrd_unit_test,unit_qrd_reset,--mode mix,+reset_at=97)
-$(call eng_unit_test,unit_eng,--set small --jitter,)
-$(call eng_unit_test,unit_eng_wide,--set wide,)
-$(call eng_unit_test,unit_eng_edge,--set edge --jitter,)
-$(call eng_unit_test,unit_eng_junk,--set small,+junk=1 +ready=50 +gap=50)
-$(call eng_unit_test,unit_eng_stream,--set small,+ready=100 +gap=0 +grant=100 +foreign=0)
-$(call eng_unit_test,unit_eng_reset,--set small,+reset_at=40)
-$(call eng_unit_test,unit_eng_kill,--set small,+kill=20 +reset_at=60)
-$(call eng_unit_test,unit_eng_reset_idle,--set edge,+reset_idle=1)
+# Every other vector of these sets has the look-ahead on, so that vectors
+# with and without it share the engine.
+$(call eng_unit_test,unit_eng,--set small --jitter --lookahead alternate,)
+$(call eng_unit_test,unit_eng_wide,--set wide --lookahead alternate,)
+$(call eng_unit_test,unit_eng_edge,--set edge --jitter --lookahead alternate,)
+$(call eng_unit_test,unit_eng_junk,--set small --lookahead alternate,+junk=1 +ready=50 +gap=50)
+$(call eng_unit_test,unit_eng_stream,--set small --lookahead alternate,+ready=100 +gap=0 +grant=100 +foreign=0)
+$(call eng_unit_test,unit_eng_reset,--set small --lookahead alternate,+reset_at=40)
+$(call eng_unit_test,unit_eng_kill,--set small --lookahead alternate,+kill=20 +reset_at=60)
+$(call eng_unit_test,unit_eng_reset_idle,--set edge --lookahead alternate,+reset_idle=1)
 
 # Hazards of the engine's stage split, each on vectors whose model trace
 # shows the event
@@ -209,6 +211,14 @@ $(call eng_unit_test,unit_eng_masks,--set masks,+serial=1)
 # first result beat, 8 cycles to the root turn, 4 for the end turn, 3 to the
 # bus and 3 (n + 2) for the results ahead, with n = 6 beats.
 $(call eng_unit_test,unit_eng_drain,--set drain,+ready=100 +gap=0 +grant=100 +foreign=0 +overhead_limit=39)
+
+# Look-ahead: random vectors with the probe on, and the fixed vectors of the
+# three look-ahead review cases. The l1 and l3 runs also compare every probe
+# and the visits of every vector with the model's trace at u_pen's ports.
+$(call eng_unit_test,unit_eng_lookahead,--set lookahead --jitter,)
+$(call eng_unit_test,unit_eng_l1,--set l1 --probes,+probes=1)
+$(call eng_unit_test,unit_eng_l2,--set l2,)
+$(call eng_unit_test,unit_eng_l3,--set l3 --probes,+probes=1)
 
 # STREAM DATA MOVER
 $(call unit_test,unit_sif,sif,MODE=0)
@@ -289,7 +299,9 @@ $(call top_test,top_one_engine,$(DV_CASES)/back_to_back.scn,,ENGINES=1)
 DV_STREAM_SHARED := smoke_2x2_hard smoke_2x2_llr nt1_qam4 nt1_qam16_nr4 nt2_qam16_b32_r4 \
 	nt2_nr4_mixed_bnt nt2_unbounded sigma_per_sc back_to_back abort_mid reset_mid singular \
 	corner_4096 bound_small_budget workload_4x4_16 workload_3x3_64 csr_basic ring_wrap \
-	many_jobs_1x1 abort_full reset_full sweep_nt random_mix first_reset_short reset_ring_access
+	many_jobs_1x1 abort_full reset_full sweep_nt random_mix first_reset_short reset_ring_access \
+	lookahead_4x4_16 lookahead_3x3_64 lookahead_alternate lookahead_mixed_nt8 lookahead_budget_nt \
+	lookahead_corner_4096 lookahead_abort lookahead_random
 $(foreach c,$(DV_STREAM_SHARED),$(call stream_test,stream_$(c),$(DV_CASES)/$(c).scn))
 $(foreach c,$(filter-out malformed,$(basename $(notdir $(wildcard $(DV_STREAM_CASES)/*.scn)))), \
 	$(call stream_test,stream_$(c),$(DV_STREAM_CASES)/$(c).scn))
