@@ -878,7 +878,8 @@ def test_dumps():
         eng_path = os.path.join(folder, "eng.hex")
         for script, path in (("dump_qrd.py", qrd_path), ("dump_eng.py", eng_path)):
             done = subprocess.run([sys.executable, "-B", os.path.join(here, script), path,
-                                   "--seed", "4", "--count", "30"] + (["--check"] if "eng" in script else []),
+                                   "--seed", "4", "--count", "30"]
+                                  + (["--check", "--lookahead", "alternate"] if "eng" in script else []),
                                   capture_output=True, text=True)
             check(done.returncode == 0, f"{script} failed: {done.stdout} {done.stderr}")
 
@@ -893,11 +894,15 @@ def test_dumps():
                   "QR dump Q^H")
             check(record["s"] == [sum(1 << k for k, flag in enumerate(qr.singular) if flag)], "QR dump flags")
 
+        probing = 0
         for record in _records(eng_path, "v"):
             nt, hard, unbounded, budget, C = record["v"]
             R = [[_complex(record["r"][i * nt + j], 18) for j in range(nt)] for i in range(nt)]
             ybar = [_complex(value, 28) for value in record["y"]]
-            result = search(R, ybar, record["k"], None if unbounded else budget, bool(hard), C, record["a"])
+            lookahead = bool(record["o"][0])
+            result = search(R, ybar, record["k"], None if unbounded else budget, bool(hard), C, record["a"],
+                            lookahead=lookahead)
+            probing += lookahead
             levels = [tuple(record["x"][2 * k:2 * k + 2]) for k in range(nt)]
             check(levels == result.x_levels and record["m"] == [result.lam_ml]
                   and record["n"] == [result.visits], "engine dump result")
@@ -914,6 +919,7 @@ def test_dumps():
                 else:
                     check(zero == 0 and 1 << 15 <= mant < 1 << 16
                           and abs(mant * c / 2 ** shift - 1) < 2 ** -12, "reciprocal contract")
+        check(probing > 0, "engine dump without a look-ahead vector")
 
 
 def main():
