@@ -6,7 +6,7 @@ from jsd_job import (IRQ_DONE, IRQ_ERROR, IRQ_SINGULAR, STAT_ABORTED, STAT_BAD_D
                      stream_input_places, stream_output_beats, vector_record, word_sample)
 from jsd_qr import (METRIC_MAX, QrBoundError, QrResult, clip_metric, matrix_exponent, q_h_y,
                     reciprocal, residual_cost, rnd, sat, sorted_qr)
-from jsd_search import SearchResult, Visit, gray, search, symbol_index, zigzag
+from jsd_search import LevelState, SearchResult, Visit, gray, search, symbol_index, zigzag
 
 __all__ = [
     "BUDGET_UNBOUNDED", "QAM_BITS", "QAM_CODE", "QAM_ORDER", "Descriptor", "bad_reasons",
@@ -17,5 +17,5 @@ __all__ = [
     "stream_input_places", "stream_output_beats", "vector_record", "word_sample",
     "METRIC_MAX", "QrBoundError", "QrResult", "clip_metric", "matrix_exponent", "q_h_y",
     "reciprocal", "residual_cost", "rnd", "sat", "sorted_qr",
-    "SearchResult", "Visit", "gray", "search", "symbol_index", "zigzag",
+    "LevelState", "SearchResult", "Visit", "gray", "search", "symbol_index", "zigzag",
 ]

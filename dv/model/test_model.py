@@ -12,15 +12,14 @@ import numpy as np
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 from jsd_exhaustive import counter_metrics, fixed_point_exhaustive, metric_of  # noqa: E402
-from jsd_search import LevelState  # noqa: E402
 from jsd_stimulus import (channel_amplitude, llr_scaling, noise_power, random_levels,  # noqa: E402
                           symbols_of)
 from jsd_stimulus import random_channel as stimulus_channel  # noqa: E402
 from jsd_stimulus import received as stimulus_received  # noqa: E402
-from lookahead_cases import (AXIS_PROBES, entries, find_reentry, last_pair_shown, reentry_shown, axis_shown,  # noqa: E402
-                             matches_exhaustive, probes_of, run)
+from lookahead_cases import (AXIS_PROBES, axis_shown, entries, find_reentry, last_pair_shown,  # noqa: E402
+                             matches_exhaustive, reentry_shown, run)
 from jsd_model import (METRIC_MAX, STAT_BAD_DESC, STAT_DONE, STAT_SINGULAR, STAT_ABORTED,  # noqa: E402
-                       IRQ_DONE, IRQ_ERROR, IRQ_SINGULAR, Descriptor, QrBoundError, bad_reasons,
+                       IRQ_DONE, IRQ_ERROR, IRQ_SINGULAR, Descriptor, LevelState, QrBoundError, bad_reasons,
                        clip_metric, decode_descriptor, gray, hard_record, is_bad, llr_record,
                        matrix_exponent, q_h_y, residual_cost, run_job, sample_word, search,
                        sorted_qr, stream_consume, stream_input_beats, stream_input_places,
