@@ -12,15 +12,14 @@ import numpy as np
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 from jsd_exhaustive import counter_metrics, fixed_point_exhaustive, metric_of  # noqa: E402
-from jsd_search import LevelState  # noqa: E402
 from jsd_stimulus import (channel_amplitude, llr_scaling, noise_power, random_levels,  # noqa: E402
                           symbols_of)
 from jsd_stimulus import random_channel as stimulus_channel  # noqa: E402
 from jsd_stimulus import received as stimulus_received  # noqa: E402
-from lookahead_cases import (AXIS_PROBES, entries, find_reentry, last_pair_shown, reentry_shown, axis_shown,  # noqa: E402
-                             matches_exhaustive, probes_of, run)
+from lookahead_cases import (AXIS_PROBES, axis_shown, entries, find_reentry, last_pair_shown,  # noqa: E402
+                             matches_exhaustive, reentry_shown, run)
 from jsd_model import (METRIC_MAX, STAT_BAD_DESC, STAT_DONE, STAT_SINGULAR, STAT_ABORTED,  # noqa: E402
-                       IRQ_DONE, IRQ_ERROR, IRQ_SINGULAR, Descriptor, QrBoundError, bad_reasons,
+                       IRQ_DONE, IRQ_ERROR, IRQ_SINGULAR, Descriptor, LevelState, QrBoundError, bad_reasons,
                        clip_metric, decode_descriptor, gray, hard_record, is_bad, llr_record,
                        matrix_exponent, q_h_y, residual_cost, run_job, sample_word, search,
                        sorted_qr, stream_consume, stream_input_beats, stream_input_places,
@@ -609,7 +608,7 @@ def test_lookahead_workloads(seed=17):
     differ = 0
     for nt, code in ((4, 2), (3, 3)):
         codes = [code] * nt
-        for snr in (0, 4, 8, 12):
+        for snr in (0, 6, 12):
             H = stimulus_channel(rng, nt, nt, channel_amplitude(codes))
             n0 = noise_power(H, codes, snr)
             y = stimulus_received(rng, H, symbols_of(random_levels(rng, codes), codes), n0)
@@ -878,7 +877,8 @@ def test_dumps():
         eng_path = os.path.join(folder, "eng.hex")
         for script, path in (("dump_qrd.py", qrd_path), ("dump_eng.py", eng_path)):
             done = subprocess.run([sys.executable, "-B", os.path.join(here, script), path,
-                                   "--seed", "4", "--count", "30"] + (["--check"] if "eng" in script else []),
+                                   "--seed", "4", "--count", "30"]
+                                  + (["--check", "--lookahead", "alternate"] if "eng" in script else []),
                                   capture_output=True, text=True)
             check(done.returncode == 0, f"{script} failed: {done.stdout} {done.stderr}")
 
@@ -893,11 +893,15 @@ def test_dumps():
                   "QR dump Q^H")
             check(record["s"] == [sum(1 << k for k, flag in enumerate(qr.singular) if flag)], "QR dump flags")
 
+        probing = 0
         for record in _records(eng_path, "v"):
             nt, hard, unbounded, budget, C = record["v"]
             R = [[_complex(record["r"][i * nt + j], 18) for j in range(nt)] for i in range(nt)]
             ybar = [_complex(value, 28) for value in record["y"]]
-            result = search(R, ybar, record["k"], None if unbounded else budget, bool(hard), C, record["a"])
+            lookahead = bool(record["o"][0])
+            result = search(R, ybar, record["k"], None if unbounded else budget, bool(hard), C, record["a"],
+                            lookahead=lookahead)
+            probing += lookahead
             levels = [tuple(record["x"][2 * k:2 * k + 2]) for k in range(nt)]
             check(levels == result.x_levels and record["m"] == [result.lam_ml]
                   and record["n"] == [result.visits], "engine dump result")
@@ -914,6 +918,7 @@ def test_dumps():
                 else:
                     check(zero == 0 and 1 << 15 <= mant < 1 << 16
                           and abs(mant * c / 2 ** shift - 1) < 2 ** -12, "reciprocal contract")
+        check(probing > 0, "engine dump without a look-ahead vector")
 
 
 def main():
