@@ -69,6 +69,7 @@ sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."
 
 from dump_eng import (Case, channel_case, check_case, check_lookahead, corner_cases,  # noqa: E402
                       exhaustive_size, probe_trace, set_lookahead, write_record)
+from jsd_exhaustive import MAX_POINTS  # noqa: E402
 from jsd_model import METRIC_MAX, QAM_BITS, search, symbol_index  # noqa: E402
 from jsd_stimulus import channel_amplitude, random_channel  # noqa: E402
 
@@ -674,6 +675,7 @@ def main():
     mismatches = 0
     visits = 0
     probes = 0
+    unchecked = 0
     with open(args.out, "w") as out:
         out.write(f"# engine vectors, set {args.set}, seed {args.seed}\n")
         for number, case in enumerate(cases):
@@ -684,6 +686,8 @@ def main():
             if not check_lookahead(case, result):
                 mismatches += 1
                 print(f"vector {number}: the look-ahead changes the unbounded search")
+            if case.budget is None and exhaustive_size(case.codes) > MAX_POINTS:
+                unchecked += 1
             visits += result.visits
             probes += result.probes
             capture = Capture()
@@ -698,6 +702,11 @@ def main():
             out.write(text)
         out.write(f"z {len(cases):x}\n")
     print(f"{args.out}: {len(cases)} vectors, {visits} visits and {probes} probes in the model")
+    if unchecked:
+        print(f"{unchecked} unbounded vectors too large for the exhaustive search")
+    # Every unbounded vector of these sets must meet the exhaustive search.
+    if unchecked and args.set in ("lookahead", "l2"):
+        return 1
     return 1 if mismatches else 0
 
 
