@@ -848,15 +848,15 @@ test                    vectors                                       checks
                         visit of (0,1) probes (1,1) over, both
                         visits kept, then (2,0) within and one more
                         visit of that entry; the search ends before
-                        its budget (review case L1)
+                        its budget (look-ahead review case L1)
 ``unit_eng_l2``         8 vectors, 3x3 64-QAM, hard, unbounded, in    results against the model and the
                         which a pair on the ML path lies outside      exhaustive search, visit sum
                         the cuts of the first entry of its level
-                        (review case L2)
+                        (look-ahead review case L2)
 ``unit_eng_l3``         8 vectors at Nt 2 with a 64-QAM level whose   every probe and the visits of each vector
                         probes are (4,4) and (2,2) over, (1,1),
                         (4,0), (6,0) and (7,0) within, then (0,4)
-                        (review case L3)
+                        (look-ahead review case L3)
 ======================  ============================================  ===========================================
 
 To see that the fixed vectors tell the review's faults apart, we planted each
