@@ -37,7 +37,9 @@ the model's search. The sets:
           12 dB, hard and soft, budgets Nt, 32 and unbounded; Nt 1 to 8 at
           every QAM order, hard and soft, budgets Nt and 32, and unbounded
           where the exhaustive search takes at most 2^16 points; then mixed
-          orders at Nt 2 to 8 with budgets Nt, 32 and 1024
+          orders at Nt 2 to 8 with budgets Nt, 32 and 1024. The script fails
+          unless the probes reach every combination of phase, probe over,
+          visited pair removed, and last visit of its diagonal
   l1      16-QAM levels whose visit of (0,1), the last pair of diagonal 1,
           probes (1,1) over the radius after (1,0) probed (2,2) over, with
           (1,0) and (0,1) kept, and whose next visits are (2,0) within the
@@ -438,6 +440,23 @@ def lookahead_set(rng):
                                rng.choice([4, 32, 127]))
 
 
+def probe_bins(case, result):
+    # (phase, probe over, visited pair removed, last visit of its diagonal in
+    # the entry) of every probe, which covers the four next-pair variants of
+    # the enumerator where a diagonal ends and where it does not
+    trace = result.trace
+    bins = []
+    for numbers in entry_visits(trace, len(case.ybar)).values():
+        for number, following in zip(numbers, numbers[1:] + [None]):
+            visit = trace[number]
+            if visit.probe is None:
+                continue
+            last = following is None or (trace[following].rank_i + trace[following].rank_q
+                                         > visit.rank_i + visit.rank_q)
+            bins.append((visit.probe_phase, visit.probe_over, visit.outcome == "removed", last))
+    return bins
+
+
 def entry_numbers(trace, nt):
     # entry of its level that each visit belongs to, numbered in search order
     current = {nt: 0}
@@ -676,10 +695,13 @@ def main():
     visits = 0
     probes = 0
     unchecked = 0
+    bins = set()
     with open(args.out, "w") as out:
         out.write(f"# engine vectors, set {args.set}, seed {args.seed}\n")
         for number, case in enumerate(cases):
-            result = case.search(trace=args.probes)
+            result = case.search(trace=args.probes or args.set == "lookahead")
+            if args.set == "lookahead":
+                bins.update(probe_bins(case, result))
             if not check_case(case, result):
                 mismatches += 1
                 print(f"vector {number}: the model and the exhaustive search disagree")
@@ -704,6 +726,13 @@ def main():
     print(f"{args.out}: {len(cases)} vectors, {visits} visits and {probes} probes in the model")
     if unchecked:
         print(f"{unchecked} unbounded vectors too large for the exhaustive search")
+    if args.set == "lookahead":
+        wanted = {(phase, over, removed, last) for phase in "DIQ" for over in (False, True)
+                  for removed in (False, True) for last in (False, True)}
+        print(f"{len(bins & wanted)} of {len(wanted)} probe bins (phase, over, removed, diagonal end) reached")
+        if wanted - bins:
+            print(f"probe bins not reached: {sorted(wanted - bins)}")
+            return 1
     # Every unbounded vector of these sets must meet the exhaustive search.
     if unchecked and args.set in ("lookahead", "l2"):
         return 1
