@@ -844,8 +844,8 @@ test                    vectors                                       checks
                         mixed orders at Nt 2 to 8, budgets Nt, 32
                         and 1024; the probes reach every phase with
                         the probe over and not, the visited pair
-                        removed and not, at the end of a diagonal and
-                        before it (24 bins)
+                        removed and not, at the end of a diagonal
+                        and before it (24 bins)
 ``unit_eng_l1``         8 vectors at Nt 2 with a 16-QAM level whose   every probe and the visits of each vector;
                         visit of (1,0) probes (2,2) over and whose    a visit of (1,1) adds one visit
                         visit of (0,1) probes (1,1) over, both
