@@ -231,6 +231,11 @@ DV_FORMAL_HBUF_BIND := dv/formal/jsd_hbuf_check.sv dv/formal/jsd_hbuf_bind.sv
 DV_FORMAL_CSR_BIND := dv/formal/jsd_csr_check.sv dv/formal/jsd_csr_ring_inv.sv dv/formal/jsd_csr_bind.sv
 
 $(call eng_unit_test,sva_eng,--set small --jitter,,$$(DV_FORMAL_ENG_BIND))
+# The same checkers on model vectors of which every other one searches with
+# the look-ahead
+$(call sim_test_rule,sva_eng_lookahead,jsd_eng_tb,,$$(call dv_unit_sources,pen|llr|eng) $$(DV_FORMAL_ENG_BIND) \
+	dv/unit/eng/jsd_eng_tb.sv,+cases=$$(TEST_DIR)/cases.txt, \
+	$$(PYTHON) -B dv/model/dump_eng.py $$(TEST_DIR)/cases.txt --seed $$(SEED) --lookahead alternate)
 $(call case_dir_test,sva_rob,rob,--jobs 14,+full=1,$$(DV_FORMAL_ROB_BIND))
 $(call unit_test,sva_disp,disp,SCENARIO=0 CONTEXTS_USED=2,$$(DV_FORMAL_DISP_BIND))
 $(call unit_test,sva_hbuf,hbuf,KILL_PERCENT=50,$$(DV_FORMAL_HBUF_BIND))
