@@ -781,10 +781,12 @@ variants 2 and 3 equal to 0 and 1, which the pen asserts.
 
 The state written in S4 still comes from the stored level and the outcome
 ports, so a checker can apply an outcome in the selection cycle as before.
-Both cut variants of the step and both outcomes of the bisection are formed
-from the stored level, and the probe's compare picks among them after the
-removal has entered, which adds one 2-to-1 select to the path from the S4
-compare into the level state.
+The four variants of the step and both outcomes of the bisection are formed
+there from the stored level, and the two compares pick among them last.
+Before the look-ahead the removal entered the alive mask ahead of the
+staircase step, so the compare passed a 64-bit OR and the step's selects on
+its way into the level state. It now passes one 4-to-1 select, which is
+aimed at the miss of that path in the full build (see Synthesis).
 
 Stage budget
 ~~~~~~~~~~~~
@@ -800,23 +802,23 @@ the selection of the pair above (``o_sel_*``) reads no look-ahead field.
   step is still a compare per position, a 64-bit OR and two mask ANDs.
 * S3: four highest-set searches of six select levels instead of two.
 * S4: eight rank-to-level conversions instead of four. The state write
-  adds the bisection (a 7-bit sum and compare, and a halving) beside the
-  staircase steps, and the select by the probe's compare at the end.
+  forms four staircase steps instead of one, and the bisection (a 7-bit
+  sum and compare, and a halving) beside them, all from the level read.
 
 The level state grows by 41 bits, or 1,312 flops for the 32 levels of an
 engine. The S2 copies of the probe state and the two extra variants of S3
 and S4 add 214 flops.
 
-Synthesized alone (``make synth-units UNIT=jsd_pen``), the pen has 29,561
+Synthesized alone (``make synth-units UNIT=jsd_pen``), the pen has 30,746
 cells and 4,931 registers, against 18,982 and 3,409 for the same run on
-the pen without the look-ahead. The run alone gives every port 40% of the
-period, so its worst paths run from port to port (the selection into
-``o_sel_rank_q``, -579.0 ps, and -473.5 ps without the look-ahead) and say
-little about the engine, where these ports are registers or short paths.
-Its paths into the level state from the outcome index (``i_upd_ctx``) lost
-260 ps (-429.4 ps against -169.0 ps). The cut mask of the current diagonal,
-formed from the level read ahead of the staircase step, is the likely
-cause, but the path was not traced. In the engine this index is a register
-of S4 and the late inputs are the two compares, and the paths from the
-probe's compare end with +501.3 ps. The engine has not been synthesized
-with the look-ahead.
+the pen without the look-ahead. Of the 11,764 cells added, 1,185 are the
+two extra steps of the state write. The run alone gives every port 40% of
+the period, so its worst paths run from port to port (the selection into
+``o_sel_rank_q``, -731.3 ps, and -473.5 ps without the look-ahead, on an
+unchanged path) and say little about the engine, where these ports are
+registers or short paths. Its paths into the level state from the outcome
+index (``i_upd_ctx``, ``i_upd_level``) end at -414.5 ps against -189.9 ps.
+In the engine that index is a register of S4 and the late inputs are the
+two compares, whose paths the run alone does not single out. The engine has
+not been synthesized with the look-ahead, so the effect on its S4 paths is
+not measured.

@@ -491,26 +491,28 @@ module jsd_pen
   end
 
   // OUTCOME
-  // Both cut variants are formed from the stored state, and the probe's
-  // compare picks one last, so the late compare passes one more mux only.
-  // The outcome takes the slice from its ports and never reads the stored
-  // slice, direction or limit.
+  // The four outcomes of the two compares are formed from the stored state
+  // and picked last, so the compares reach the level state through one
+  // select. The outcome takes the slice from its ports and never reads the
+  // stored slice, direction or limit.
   /* verilator lint_off UNUSEDSIGNAL */
-  level_t               upd_level;
+  level_t                            upd_level;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic   [ DIAG_W-1:0] upd_diag;
-  logic   [  QAM_W-1:0] upd_code;
-  logic   [PAM_MAX-1:0] upd_alive;
-  logic                 upd_cut;  // the probe cut is made
-  cuts_t  [        1:0] upd_cuts;
-  step_t  [        1:0] upd_step;
-  logic   [        1:0] upd_left_after;
-  probe_t [        1:0] upd_probe_after;  // [1] probe over
-  step_t                upd_pick;
-  logic                 upd_stays;  // on its diagonal
-  logic                 upd_left;
-  probe_t               upd_probe;
-  logic   [ENTRIES-1:0] upd_hit;
+  logic   [ DIAG_W-1:0]              upd_diag;
+  logic   [  QAM_W-1:0]              upd_code;
+  logic   [PAM_MAX-1:0]              upd_alive;  // for the checks, with the visited pair removed
+  logic                              upd_cut;  // the probe cut is made
+  cuts_t  [        1:0]              upd_cuts;
+  logic   [PAM_MAX-1:0]              upd_cut_alive;
+  logic   [        1:0][PAM_MAX-1:0] upd_next_inside;
+  step_t  [        3:0]              upd_step;  // by {probe cut made, pair removed}
+  logic   [        3:0]              upd_left_after;
+  probe_t [        1:0]              upd_probe_after;  // [1] probe over
+  step_t                             upd_pick;
+  logic                              upd_stays;  // on its diagonal
+  logic                              upd_left;
+  probe_t                            upd_probe;
+  logic   [ENTRIES-1:0]              upd_hit;
 
   always_comb begin
     upd_level = level_r[{i_upd_ctx, i_upd_level}];
@@ -521,27 +523,28 @@ module jsd_pen
       upd_alive[i_upd_rank_i] = 1'b0;
     end
 
-    upd_cuts[0] = upd_level.probe.cuts;
-    upd_cuts[1] = probe_cut(upd_level.probe.phase, upd_level.probe.rank, upd_level.probe.cuts);
-    for (int unsigned v = 0; v < 2; v++) begin
+    upd_cuts[0]   = upd_level.probe.cuts;
+    upd_cuts[1]   = probe_cut(upd_level.probe.phase, upd_level.probe.rank, upd_level.probe.cuts);
+    upd_cut_alive = upd_level.alive & inside_mask(upd_diag, upd_cuts[1]);
+    for (int unsigned c = 0; c < 2; c++) begin
+      upd_next_inside[c] = inside_mask(upd_diag + 1'b1, upd_cuts[c]);
+      upd_probe_after[c] = probe_step(upd_level.probe, c[0], upd_code);
+    end
+    for (int unsigned v = 0; v < 4; v++) begin
       upd_step[v] = level_step(
         upd_diag,
-        v[0] ? upd_level.alive & inside_mask(
-          upd_diag, upd_cuts[1]
-        ) : upd_level.alive,
+        v[1] ? upd_cut_alive : upd_level.alive,
         upd_code,
         i_upd_rank_i,
-        i_upd_remove,
-        inside_mask(
-          upd_diag + 1'b1, upd_cuts[v])
+        v[0],
+        upd_next_inside[v[1]]
       );
       upd_left_after[v] = upd_step[v].alive != '0;
-      upd_probe_after[v] = probe_step(upd_level.probe, v[0], upd_code);
     end
 
     upd_cut   = i_upd_probe && i_upd_probe_over;
-    upd_pick  = upd_step[upd_cut];
-    upd_left  = upd_left_after[upd_cut];
+    upd_pick  = upd_step[{upd_cut, i_upd_remove}];
+    upd_left  = upd_left_after[{upd_cut, i_upd_remove}];
     upd_stays = upd_pick.diag == upd_diag;
     upd_probe = i_upd_probe ? upd_probe_after[i_upd_probe_over] : upd_level.probe;
   end
