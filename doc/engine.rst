@@ -811,8 +811,8 @@ and S4 add 214 flops.
 
 Synthesized alone (``make synth-units UNIT=jsd_pen``), the pen has 30,746
 cells and 4,931 registers, against 18,982 and 3,409 for the same run on
-the pen without the look-ahead. Of the 11,764 cells added, 1,185 are the
-two extra steps of the state write. The run alone gives every port 40% of
+the pen without the look-ahead. A run with two steps in the state write
+instead of four gave 29,561 cells. The run alone gives every port 40% of
 the period, so its worst paths run from port to port (the selection into
 ``o_sel_rank_q``, -731.3 ps, and -473.5 ps without the look-ahead, on an
 unchanged path) and say little about the engine, where these ports are
