@@ -55,7 +55,8 @@ The proofs run at Nt up to 2 with 4- and 16-QAM.
 * ``jsd_pen`` and ``jsd_llr`` take the QAM code of each level as an input,
   so the harness constrains the code (1 for 4-QAM, 2 for 16-QAM) and drives
   two contexts and two levels. The other contexts and levels are tied off
-  and removed by the frontend.
+  and removed by the frontend. The ``jsd_pen`` harness also drives the
+  look-ahead request and the probe's outcome freely.
 * ``jsd_rob`` is read with two engines. Results are one beat long, which is
   what Nt up to 2 with 16-QAM gives.
 * ``jsd_disp`` is read with two engines of four contexts, all eight
@@ -65,8 +66,9 @@ The proofs run at Nt up to 2 with 4- and 16-QAM.
   datapath (``jsd_eng_calc``, ``jsd_eng_slice``), the enumerator, the soft
   output and both RAMs are read as black boxes whose outputs are free in
   every cycle. Its vectors have Nt of 1 or 2, so each is one load beat and
-  one result beat, with a code of 1 or 2 per level and a budget from Nt to
-  16 or unbounded. Kill bits and the result ready are free.
+  one result beat, with a code of 1 or 2 per level, a budget from Nt to
+  16 or unbounded and the look-ahead bit free. Kill bits and the result
+  ready are free.
 * ``jsd_hbuf`` is read with its 64 slots and its staging RAM. The R and
   Q^H macros are read as black boxes whose read data is free, because no
   property reads matrix data. The environment uses two job indices, groups
@@ -88,16 +90,34 @@ Properties
 assertion                            unit     property
 ===================================  =======  ==========================================================
 ``a_pen_staircase_safe``             pen      a visited pair never lies in the quadrant (i' >= i and
-                                              q' >= q) of a pair removed earlier in the same level entry
-``a_pen_complete``                   pen      when a level is exhausted, every in-grid pair outside the
-                                              removed quadrants has been visited (visits minus removals
-                                              equal the count of such pairs)
+                                              q' >= q) of a pair removed earlier in the same level
+                                              entry, whether it was removed as a visited pair or as a
+                                              look-ahead probe over the level radius
+``a_pen_complete``                   pen      no in-grid pair outside the removed quadrants is passed
+                                              over: the pairs between two visits of one entry, and at
+                                              exhaustion every pair after the last visit, lie in
+                                              removed quadrants
 ``a_pen_order``                      pen      visits follow rank sum, then increasing q
 ``a_pen_next_pair``                  pen      while a level has pairs left, the selected pair is the
                                               lowest q not below the cursor on the diagonal of a
-                                              reference model that steps with next[i] = A(i) and A(i-1)
+                                              reference model that steps with next[i] = A(i) and
+                                              A(i-1), where A(i) also requires the pair to be inside
+                                              the cuts
 ``a_pen_visit_is_next``              pen      every visit is the reference model's next pair
 ``a_pen_left``                       pen      the levels-left flags equal the reference model's
+``a_pen_inside_cuts``                pen      every pair the enumerator offers (the selection, the
+                                              visited pair and the next pair of the variant picked in
+                                              S4) is alive and inside the reference model's cuts
+``a_pen_cuts_fall``                  pen      within one level entry the reference model's cuts never
+                                              rise (a property of the probe rules, stated on the model)
+``a_pen_probe``                      pen      a probe is made exactly on a visit flagged for one whose
+                                              level is not in phase done, and its zig-zag levels are
+                                              those of the phase's pair (d, d), (d, 0) or (0, d),
+                                              with d = (lo + hi + 1) >> 1
+``a_pen_s4_next``                    pen      the next pair of the variant that the visit's removal and
+                                              probe outcome pick in S4 (found flag, ranks and zig-zag
+                                              levels) is the reference model's next pair after the
+                                              visited pair's update and then the probe's
 ``a_llr_level_radius_never_rises``   llr      a level visited again on the same ancestor path, within
                                               one vector, never has a larger level radius
 ``a_llr_cand_radius_never_rises``    llr      the same pair visited again on the same path never has a
@@ -248,15 +268,52 @@ holds because every counter-hypothesis metric stays at or above the ML
 metric, so a bit that becomes relevant when x_ML changes brings in the old
 ML metric, which is no larger than any metric already counted.
 
+Look-ahead of the enumerator
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The reference model in ``jsd_pen_check`` is written from the search rules
+of the specification (Jungfrau-SD interface specification, sections "Pair
+order and the staircase" and "Look-ahead"), not from the RTL. Besides the
+staircase of each level it holds the probe phase, the bounds lo and hi,
+the phase-D result t, the three cuts m_D, m_I and m_Q, and the slice and
+directions of the level. An entry resets all of them with the staircase.
+At every visit the model applies, in the order the specification gives,
+the visited pair's removal, the probe's update of bounds, phase (with the
+chained moves while lo = hi) and cut, and then the step to the next
+diagonal. The removed set takes the quadrant of a probe over the radius
+in the same way as that of a visited pair, so the staircase properties
+cover both.
+
+The harness leaves the probe's compare free in every visit, so the proofs
+cover every sequence of probe outcomes. This includes a probe found over
+after pairs of its quadrant were visited within the radius, which the
+search can give because the radius falls between visits. For that reason
+``a_pen_complete`` is stated as "no open pair is passed over" rather than
+as a count of visits.
+
+The checker reads only the ports of ``jsd_pen``. It does not read the
+enumerator's own cut registers, so ``a_pen_cuts_fall`` is a property of the
+model's rules (it fails if the probe rules let a cut rise), and its
+consequence for the RTL is checked by ``a_pen_inside_cuts``,
+``a_pen_next_pair`` and ``a_pen_s4_next`` against the model.
+
+A visit takes four cycles from S1 to the next S1 of its context, so a
+bounded job of 20 cycles holds four visits of one context, three of them
+with a probe. At 16-QAM that ends phase D and makes the first probe of
+phase I. Later phases and cuts at 16-QAM are reached only by the full
+proofs, which have not closed (see Results), and by ``sva_eng``.
+
 Environment
 -----------
 
-* ``jsd_pen``: the outcome of a visit is applied in the cycle of its
-  selection. The engine applies it three cycles later, before the next
-  selection of the same context, so the enumerator state seen by a
-  selection is the same. A visit is made only to a level with pairs left,
-  never to the level entered in the same cycle, and the removal bit is
-  free.
+* ``jsd_pen``: a context has one visit in flight. The visit's pair is the
+  selection of its level in S1, and its outcome reaches the enumerator in
+  S4, three cycles later, as in the engine. A visit is made only to a level
+  with pairs left. No level is entered, and no context cleared, while a
+  visit of it is in flight. The removal bit, the look-ahead request of a
+  visit and the probe's compare are free, but the first visit after an
+  entry asks for no probe. The slice of a first visit is a level of the
+  grid and its directions are free.
 * ``jsd_llr``: two contexts, each with one turn in four cycles, a context is
   initialised only with no visit in flight, and a leaf is reported only at
   level 1. Metrics, clip, pairs, ancestor pairs, hard or soft mode and the
@@ -306,8 +363,8 @@ on an idle core.
 job (``make formal_<job>``)               unit          engine    depth    result        CPU
 ========================================  ============  ========  =======  ============  ========
 ``pen_qam4``                              ``jsd_pen``   pdr       full     pass          62 s
-``pen_bmc10_qam16``                       ``jsd_pen``   bmc3      10       pass          about 2 min
-``pen_bmc10_mixed``                       ``jsd_pen``   bmc3      10       pass          about 2 min
+``pen_bmc20_qam16``                       ``jsd_pen``   bmc3      20       see below
+``pen_bmc20_mixed``                       ``jsd_pen``   bmc3      20       see below
 ``llr_bmc12``                             ``jsd_llr``   bmc3      12       pass          72 s
 ``rob_bmc16``                             ``jsd_rob``   bmc3      16       pass          about 4 min
 ``rob_rows_induction``                    ``jsd_rob``   smtbmc    full     pass          see below
@@ -529,6 +586,14 @@ test          testbench                    checkers
                                            ``jsd_csr_ring_inv``
 ============  ===========================  ==================================
 
+The rule ``sva_eng_lookahead`` runs the same checkers as ``sva_eng`` in the
+engine unit testbench on the model's vectors (322 at seed 1, every other
+one with ``lookahead`` set), which is where the probe and cut properties
+of ``jsd_pen_check`` are exercised in simulation. It is not in a test list
+yet and runs by name (``make sva_eng_lookahead SEED=1``). It passed in the
+default simulator on the look-ahead enumerator and engine, and so did
+``sva_eng``.
+
 One bind file (``dv/formal/jsd_eng_flow_bind.sv``) places ``jsd_eng_flow``
 in every engine. Its allowance is 4 x budget + ``JSD_ENG_FLOW_SLACK``
 cycles, a define that defaults to 41, the dispatcher's allowance
@@ -560,6 +625,13 @@ product):
   qam4 proof failed with a counterexample of 5 steps, and ``sva_eng``
   failed on the staircase, completeness, next-pair and left-flag
   assertions.
+* ``jsd_pen`` with the probe's cut left out of the cut variants of S2
+  (the fault of the look-ahead plan review's L1): ``sva_eng_lookahead``
+  failed on ``a_pen_s4_next``, ``a_pen_inside_cuts``,
+  ``a_pen_staircase_safe``, ``a_pen_visit_is_next`` and ``a_pen_complete``.
+* ``jsd_pen`` starting phase Q from the last lo of phase I instead of t
+  (the fault of L3): ``sva_eng_lookahead`` failed on ``a_pen_probe``
+  among others.
 * ``jsd_llr`` with the ML metric replaced by every leaf metric: ``sva_eng``
   failed on the metric, counter-hypothesis and level-radius assertions.
 * ``jsd_rob_out`` releasing an entry without waiting for its result:

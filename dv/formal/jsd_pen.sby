@@ -2,33 +2,33 @@
 qam4
 qam16
 mixed
-bmc10_qam16
-bmc10_mixed
+bmc20_qam16
+bmc20_mixed
 
 [options]
 timeout 3600
 qam4: mode prove
 qam16: mode prove
 mixed: mode prove
-bmc10_qam16: mode bmc
-bmc10_qam16: depth 10
-bmc10_mixed: mode bmc
-bmc10_mixed: depth 10
+bmc20_qam16: mode bmc
+bmc20_qam16: depth 20
+bmc20_mixed: mode bmc
+bmc20_mixed: depth 20
 
 [engines]
 qam4: abc pdr
 qam16: abc pdr
 mixed: abc pdr
-bmc10_qam16: abc bmc3
-bmc10_mixed: abc bmc3
+bmc20_qam16: abc bmc3
+bmc20_mixed: abc bmc3
 
 [script]
 read_slang --ignore-assertions jsd_pkg.sv jsd_pen.sv --top jsd_pen
 qam4:  read_slang jsd_pkg.sv jsd_pen_check.sv jsd_pen_formal.sv --top jsd_pen_formal -G CODE_MIN=1 -G CODE_MAX=1
 qam16: read_slang jsd_pkg.sv jsd_pen_check.sv jsd_pen_formal.sv --top jsd_pen_formal -G CODE_MIN=2 -G CODE_MAX=2
 mixed: read_slang jsd_pkg.sv jsd_pen_check.sv jsd_pen_formal.sv --top jsd_pen_formal -G CODE_MIN=1 -G CODE_MAX=2
-bmc10_qam16: read_slang jsd_pkg.sv jsd_pen_check.sv jsd_pen_formal.sv --top jsd_pen_formal -G CODE_MIN=2 -G CODE_MAX=2
-bmc10_mixed: read_slang jsd_pkg.sv jsd_pen_check.sv jsd_pen_formal.sv --top jsd_pen_formal -G CODE_MIN=1 -G CODE_MAX=2
+bmc20_qam16: read_slang jsd_pkg.sv jsd_pen_check.sv jsd_pen_formal.sv --top jsd_pen_formal -G CODE_MIN=2 -G CODE_MAX=2
+bmc20_mixed: read_slang jsd_pkg.sv jsd_pen_check.sv jsd_pen_formal.sv --top jsd_pen_formal -G CODE_MIN=1 -G CODE_MAX=2
 prep -top jsd_pen_formal
 flatten
 opt -full
