@@ -409,8 +409,9 @@ because no run on an idle machine was made. A later run of
 ``make formal JOBS=2``, with ``csr_order_induction`` added, passed every job
 in 58 minutes of wall time, while the machine ran at a load of 45 to 80.
 Its jobs took 288 s (``csr_order_induction``) to 1,114 s
-(``pen_bmc10_qam16``) of wall time each. These runs predate
-``eng_flow_k12``, and no run of the whole target has been made with it.
+(the enumerator's bounded job at 16-QAM, then of depth 10) of wall time
+each. These runs predate ``eng_flow_k12`` and the look-ahead, and no run of
+the whole target has been made since.
 
 The bounded depths are short against the sizes of the units, so we rely on
 the simulation mirrors for the deep states:
@@ -426,8 +427,9 @@ the simulation mirrors for the deep states:
   request (``CONTEXTS_USED = 2``), which brings a second grant to the same
   context within reach.
 * A 16-QAM level of ``jsd_pen`` holds 16 pairs, so it cannot be exhausted
-  in 10 cycles, and the bounded jobs do not reach the completeness property
-  at 16-QAM. ``pen_qam4`` proves it at 4-QAM.
+  by the four visits of 20 cycles, and the bounded jobs do not reach the
+  completeness property at exhaustion at 16-QAM. ``pen_qam4`` covers it at
+  4-QAM.
 * In 15 cycles ``jsd_hbuf`` grants, fills and frees a slot and can grant it
   again. ``hbuf_reach`` is the cover that shows this second grant within
   the depth. Reuse across many jobs, full staging and all 64 slots in use
@@ -452,8 +454,8 @@ The full proofs ``pen_qam16`` and ``pen_mixed`` were run in this tree but
 did not finish within the hour of their sby limit under the load above
 (``pen_qam16`` had used about 7 minutes of CPU at frame 21 of ``abc pdr``).
 They no longer fit the time of CI, so CI runs them as the bounded
-``pen_bmc10_qam16`` and ``pen_bmc10_mixed`` instead, and they stay runnable
-by name.
+``pen_bmc20_qam16`` and ``pen_bmc20_mixed`` instead, and they stay runnable
+by name. Neither has been run on the enumerator with the look-ahead.
 
 Engine progress
 ~~~~~~~~~~~~~~~
