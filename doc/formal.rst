@@ -373,7 +373,7 @@ job (``make formal_<job>``)               unit          engine    depth    resul
 ``hbuf_bmc15``                            ``jsd_hbuf``  bmc3      15       pass          about 3 min
 ``csr_bmc28``                             ``jsd_csr``   bmc3      28       pass          106 s
 ``csr_order_induction``                   ``jsd_csr``   smtbmc    full     pass          see below
-``eng_flow_k12``                          ``jsd_eng``   smtbmc    full     pass          242 s
+``eng_flow_k12``                          ``jsd_eng``   smtbmc    full     pass          see below
 ``pen_qam16`` (not in CI)                 ``jsd_pen``   pdr       full     undecided
 ``pen_mixed`` (not in CI)                 ``jsd_pen``   pdr       full     undecided
 ``llr_qam4`` (not in CI)                  ``jsd_llr``   pdr       full     undecided
@@ -461,7 +461,7 @@ Engine progress
 ~~~~~~~~~~~~~~~
 
 ``eng_flow_k12`` proves the progress of the engine without a bound on
-time, by k-induction of length 12 (smtbmc with yices) on a cut engine.
+time, by k-induction of length 12 (smtbmc with bitwuzla) on a cut engine.
 The datapath units, the enumerator, the soft output and both RAMs are
 black boxes whose outputs are free in every cycle. The engine keeps its
 context states, visit counts, issue rotation, stage valids, turn and
@@ -519,6 +519,18 @@ It adds one job of about 4 minutes of CPU time to ``make formal``, no
 longer than its longest job before. With budgets up to 2 the same job
 passed in 65 s, and with budgets up to 1,024 its induction step had not
 closed after 8 minutes and was stopped, so the budget range stays at 16.
+
+The engine with the look-ahead keeps the proof unchanged, because the
+vectors of the harness leave the ``lookahead`` bit of the load header free
+and the probe's compare reads only the black-boxed datapath and soft
+output. On that engine the job passed under yices in 1,318 s of wall time
+and 626 s of CPU (load 17 to 37), and under bitwuzla in 102 s of wall time
+and 85 s of CPU, so the job now uses bitwuzla. ``make formal_eng_flow_k12``
+then passed in 71 s. On a copy of that engine whose search is never spent
+(the budget check removed, a deliberate test bug), the bitwuzla job passed
+its base case and failed its induction step on ``a_eng_progress``,
+``a_eng_search_time`` and ``a_eng_visits_in_budget``, as the yices job did
+before.
 
 The engine before this proof had a bounded job of depth 46 on the whole
 engine and two on the cut engine, none of which finished (the depth-46

@@ -7,7 +7,7 @@ induction: mode prove
 induction: depth 12
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 # The RAM wrappers declare a default clocking block for their assertions,
