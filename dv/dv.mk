@@ -406,7 +406,7 @@ FORMAL_JOBS := pen:qam4 pen:bmc20_qam16 pen:bmc20_mixed llr:bmc12 rob:bmc16 rob:
 # Jobs run only by name: proofs that do not fit the time of CI, and the
 # reach check of the slot proof. The formal notes give their state
 # (Jungfrau-SD formal proofs, section Results).
-FORMAL_OPEN := pen:qam16 pen:mixed llr:qam4 llr:qam16 llr:mixed csr:order csr:status csr:status_given_order \
+FORMAL_OPEN := pen:bmc24_qam4 pen:qam16 pen:mixed llr:qam4 llr:qam16 llr:mixed csr:order csr:status csr:status_given_order \
 	hbuf:reach
 FORMAL_RULES := $(addprefix formal_,$(subst :,_,$(FORMAL_JOBS) $(FORMAL_OPEN)))
 
