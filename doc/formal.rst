@@ -362,9 +362,9 @@ on an idle core.
 ========================================  ============  ========  =======  ============  ========
 job (``make formal_<job>``)               unit          engine    depth    result        CPU
 ========================================  ============  ========  =======  ============  ========
-``pen_qam4``                              ``jsd_pen``   pdr       full     pass          62 s
-``pen_bmc20_qam16``                       ``jsd_pen``   bmc3      20       see below
-``pen_bmc20_mixed``                       ``jsd_pen``   bmc3      20       see below
+``pen_qam4``                              ``jsd_pen``   pdr       full     pass          1,878 s
+``pen_bmc20_qam16``                       ``jsd_pen``   bmc3      20       pass          1,286 s
+``pen_bmc20_mixed``                       ``jsd_pen``   bmc3      20       not finished
 ``llr_bmc12``                             ``jsd_llr``   bmc3      12       pass          72 s
 ``rob_bmc16``                             ``jsd_rob``   bmc3      16       pass          about 4 min
 ``rob_rows_induction``                    ``jsd_rob``   smtbmc    full     pass          see below
@@ -374,6 +374,7 @@ job (``make formal_<job>``)               unit          engine    depth    resul
 ``csr_bmc28``                             ``jsd_csr``   bmc3      28       pass          106 s
 ``csr_order_induction``                   ``jsd_csr``   smtbmc    full     pass          see below
 ``eng_flow_k12``                          ``jsd_eng``   smtbmc    full     pass          see below
+``pen_bmc24_qam4`` (not in CI)            ``jsd_pen``   bmc3      24       pass          1,985 s
 ``pen_qam16`` (not in CI)                 ``jsd_pen``   pdr       full     undecided
 ``pen_mixed`` (not in CI)                 ``jsd_pen``   pdr       full     undecided
 ``llr_qam4`` (not in CI)                  ``jsd_llr``   pdr       full     undecided
@@ -384,10 +385,24 @@ job (``make formal_<job>``)               unit          engine    depth    resul
 ========================================  ============  ========  =======  ============  ========
 
 The ``pen`` tasks cover codes 1 (4-QAM), 2 (16-QAM) and a mix of both per
-level entry. ``llr_bmc12`` has free 24-bit metrics and clips with codes 1
-and 2 on the two levels. ``csr_order`` and ``csr_status`` were stopped
-undecided after about a minute of CPU each, past frame 170 and frame 60
-of ``abc pdr``.
+level entry. The ``pen`` jobs and ``eng_flow_k12`` were run again, once
+each and up to four at a time, on the enumerator and engine with the
+look-ahead, while the
+machine ran at a load of 12 to 40 from other work, and their rows give the
+CPU of those runs. ``pen_qam4`` passed in 2,351 s of wall time and
+``pen_bmc20_qam16`` in 1,721 s. ``pen_bmc24_qam4``, which runs by name,
+passed in 2,248 s. It holds five visits of one context, four of them with a
+probe. ``pen_bmc20_mixed`` had not finished when these notes were written:
+its bounded check had passed 18 of its 20 steps after 2,376 s, with each
+step taking about 10 minutes, so its result on the look-ahead enumerator is
+open and counts as a failure until a run passes. ``pen_qam4`` is now the
+longest job of ``make formal`` at about 31 minutes of CPU, within its sby
+limit of an hour. Its proof before the look-ahead, with the outcome applied
+in the cycle of the selection, took 62 s.
+
+``llr_bmc12`` has free 24-bit metrics and clips with codes 1 and 2 on the
+two levels. ``csr_order`` and ``csr_status`` were stopped undecided after
+about a minute of CPU each, past frame 170 and frame 60 of ``abc pdr``.
 
 ``csr_order_induction`` is a k-induction of length 3 (smtbmc with yices)
 and ``csr_status_given_order`` an ``abc pdr`` proof, both unbounded, so
@@ -411,7 +426,9 @@ in 58 minutes of wall time, while the machine ran at a load of 45 to 80.
 Its jobs took 288 s (``csr_order_induction``) to 1,114 s
 (the enumerator's bounded job at 16-QAM, then of depth 10) of wall time
 each. These runs predate ``eng_flow_k12`` and the look-ahead, and no run of
-the whole target has been made since.
+the whole target has been made since. With the look-ahead, ``pen_qam4``
+alone takes about 31 minutes of CPU, so the target no longer fits the half
+hour that CI aims at.
 
 The bounded depths are short against the sizes of the units, so we rely on
 the simulation mirrors for the deep states:
@@ -695,6 +712,9 @@ product):
 Open points
 -----------
 
+* ``pen_bmc20_mixed`` has not completed a run on the enumerator with the
+  look-ahead (see Results).
+* ``sva_eng_lookahead`` runs by name and is in no test list yet.
 * No unbounded proof covers the slot ownership of ``jsd_hbuf``.
 * The engine progress proof holds at one load beat and one result beat
   (Nt up to 2). Longer vectors and the queue of six-beat results are
