@@ -82,6 +82,39 @@ reference, as ``llr_accuracy.py`` counts it. The table goes to
 ``lookahead/lookahead_figures.txt`` in the build folder. ``JOBS`` sets the
 number of processes and ``LOOKAHEAD_VECTORS`` the vectors per point.
 
+Results of ``make lookahead-figures JOBS=4`` (seed 1, 34 min on the shared
+machine). Visits and probes are means per vector at an unbounded budget.
+The LLR columns are the shares of unclipped LLRs within 1 LSB at budget 32.
+
+==========  ======  =======  ==========  =========  =======  =========  ================  ===============
+workload    SNR dB  vectors  visits off  visits on  saved %  probes on  LLR off % (b=32)  LLR on % (b=32)
+==========  ======  =======  ==========  =========  =======  =========  ================  ===============
+4x4 16-QAM  0       1000     1746.3      1660.6     4.91     778.6      68.29             68.21
+4x4 16-QAM  2       1000     1494.4      1415.9     5.25     693.4      56.26             56.06
+4x4 16-QAM  4       1000     1276.7      1203.2     5.76     622.0      49.20             49.04
+4x4 16-QAM  6       1000     979.9       920.4      6.07     487.0      43.50             43.12
+4x4 16-QAM  8       1000     926.4       870.6      6.03     453.3      36.98             36.60
+4x4 16-QAM  10      1000     785.1       735.4      6.32     403.3      35.81             35.37
+4x4 16-QAM  12      1000     744.8       698.3      6.25     372.5      32.47             31.94
+4x4 16-QAM  all     7000     1136.2      1072.1     5.65     544.3      46.04             45.69
+3x3 64-QAM  0       1000     5191.3      4860.5     6.37     2186.5     80.30             80.32
+3x3 64-QAM  2       1000     4051.8      3787.6     6.52     1731.7     73.78             73.78
+3x3 64-QAM  4       1000     3520.9      3281.9     6.79     1565.9     69.44             69.49
+3x3 64-QAM  6       1000     3131.7      2906.4     7.19     1459.7     64.32             64.34
+3x3 64-QAM  8       1000     2324.8      2158.7     7.14     1095.5     57.89             57.99
+3x3 64-QAM  10      1000     2399.3      2223.7     7.32     1132.1     51.26             51.43
+3x3 64-QAM  12      1000     1902.9      1763.4     7.33     921.2      44.67             44.93
+3x3 64-QAM  all     7000     3217.5      2997.5     6.84     1441.8     62.97             63.05
+==========  ======  =======  ==========  =========  =======  =========  ================  ===============
+
+Every one of the 14,000 vectors gave the same result with the look-ahead on
+and off, and none made more visits with it on. The look-ahead saves 4.9% to
+7.3% of the visits, more for 64-QAM than for 16-QAM and more at high SNR
+than at low. At budget 32 many bits have no counter-hypothesis or a poor
+one, so the LLR shares are far below the 99% of the accuracy target, which
+applies at an unbounded budget. The look-ahead moves them by at most 0.53
+points, down for 4x4 16-QAM at every SNR and up or level for 3x3 64-QAM.
+
 Testbench
 ---------
 

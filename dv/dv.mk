@@ -435,8 +435,8 @@ $(FORMAL_RULES): formal_%:
 	fi
 
 # LOOK-AHEAD FIGURES OF THE MODEL
-# Outside CI: about 14,000 vectors, each searched unbounded with the
-# look-ahead off and on, take the better part of an hour on four processes.
+# Outside CI: 14,000 vectors, each searched unbounded with the look-ahead
+# off and on, took 34 min with JOBS=4 on the shared machine.
 LOOKAHEAD_DIR ?= $(BUILD_DIR)/lookahead
 LOOKAHEAD_VECTORS ?= 1000
 .PHONY: lookahead-figures

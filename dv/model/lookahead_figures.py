@@ -86,8 +86,8 @@ def table(totals):
                          f"{100 * part['hits_1'] / part['compared_1']:.2f}"))
     widths = [max(len(row[column]) for row in rows + [header]) for column in range(len(header))]
     rule = "  ".join("=" * width for width in widths)
-    lines = [rule, "  ".join(text.ljust(width) for text, width in zip(header, widths)), rule]
-    lines += ["  ".join(text.ljust(width) for text, width in zip(row, widths)) for row in rows]
+    lines = [rule, "  ".join(text.ljust(width) for text, width in zip(header, widths)).rstrip(), rule]
+    lines += ["  ".join(text.ljust(width) for text, width in zip(row, widths)).rstrip() for row in rows]
     lines.append(rule)
     return "\n".join(lines) + "\n"
 
