@@ -464,7 +464,7 @@ each fix.
      - Severity
      - Fix
      - Cover
-   * - L1. One 16-QAM level: the visit of (0,1), the last pair of diagonal
+   * - LA1. One 16-QAM level: the visit of (0,1), the last pair of diagonal
        1, probes (1,1), which is over, so the diagonal cut falls from 2 to 1
        in S4. Diagonal 2 was built in that S4 from masks formed a stage
        earlier with the old cut, so (1,1) stayed alive and was visited two
@@ -479,7 +479,7 @@ each fix.
        against the model), the assertion that every selected pair is alive
        and inside the cuts in ``jsd_pen``, and the visit counts of every
        look-ahead test against the model.
-   * - L2. 3x3 64-QAM, hard, unbounded: a cut made under one root pair
+   * - LA2. 3x3 64-QAM, hard, unbounded: a cut made under one root pair
        outlived the entry of its level, and the second entry, under another
        root pair, never searched the subtree of the ML path's pair.
      - high
@@ -489,7 +489,7 @@ each fix.
        crosses a cut of an earlier entry, against the exhaustive search),
        the model self-test's L2 case, and the pen assertion that the cuts
        only fall within one entry.
-   * - L3. 64-QAM with phase D ending at t = 1: one shared lower bound rose
+   * - LA3. 64-QAM with phase D ending at t = 1: one shared lower bound rose
        to 7 in phase I, so phase Q made no probe, although (0,2) over would
        have cut twelve pairs.
      - medium

@@ -955,23 +955,23 @@ test                    vectors                                       checks
                         visit of (0,1) probes (1,1) over, both
                         visits kept, then (2,0) within and one more
                         visit of that entry; the search ends before
-                        its budget (look-ahead review case L1)
+                        its budget (look-ahead review case LA1)
 ``unit_eng_l2``         8 vectors, 3x3 64-QAM, hard, unbounded, in    results against the model and the
                         which a pair on the ML path lies outside      exhaustive search, visit sum
                         the cuts of the first entry of its level
-                        (look-ahead review case L2)
+                        (look-ahead review case LA2)
 ``unit_eng_l3``         8 vectors at Nt 2 with a 64-QAM level whose   every probe and the visits of each vector
                         probes are (4,4) and (2,2) over, (1,1),
                         (4,0), (6,0) and (7,0) within, then (0,4)
-                        (look-ahead review case L3)
+                        (look-ahead review case LA3)
 ======================  ============================================  ===========================================
 
 To see that the fixed vectors tell the review's faults apart, we planted each
-fault in a scratch copy of the model's search, which is not kept. The L1
+fault in a scratch copy of the model's search, which is not kept. The LA1
 fault (the next diagonal built without the turn's cut) changed the visit
-count of all 8 vectors of ``unit_eng_l1``, the L2 fault (cuts and probe
+count of all 8 vectors of ``unit_eng_l1``, the LA2 fault (cuts and probe
 state kept into the next entry) gave a hard decision other than the
-exhaustive search's on all 8 vectors of ``unit_eng_l2``, and the L3 fault
+exhaustive search's on all 8 vectors of ``unit_eng_l2``, and the LA3 fault
 (phase Q started from the shared lower bound) changed the probes of all 8
 vectors of ``unit_eng_l3``.
 
