@@ -387,6 +387,15 @@ applies the leaf update and the clip, and writes every λ̄ at once. The tie
 key is the symbol indices in original stream order, 12 bits per stream,
 stream 0 most significant.
 
+The tie-key compare (the leaf's 96-bit key against the key of x_ML) is made
+in S3 and registered, and S4 only uses its result in the replace decision.
+The key of the context is written only in S4, and the previous turn of the
+same context has its S4 three cycles before this turn's S3, so S3 already
+reads the key that S4 would read. A context start writes the key only while
+the context has no visit in flight. Made in S4 behind the context select,
+the compare ended in one ripple chain of about 40 cells that synthesis of
+the engine timed up to 208 ps over the clock.
+
 Contexts
 --------
 
