@@ -392,9 +392,11 @@ in S3 and registered, and S4 only uses its result in the replace decision.
 The key of the context is written only in S4, and the previous turn of the
 same context has its S4 three cycles before this turn's S3, so S3 already
 reads the key that S4 would read. A context start writes the key only while
-the context has no visit in flight. Made in S4 behind the context select,
-the compare ended in one ripple chain of about 40 cells that synthesis of
-the engine timed up to 208 ps over the clock.
+the context has no visit in flight, and even a start between the two
+stages would not change the decision, because S4 reads the context's
+have-ML flag itself. The compare is written per stream's 12-bit block.
+Made in S4 behind the context select, it ended in one ripple chain of about
+40 cells that synthesis of the engine timed up to 208 ps over the clock.
 
 Contexts
 --------

@@ -92,6 +92,18 @@ module jsd_llr
     return greater ? a : b;
   endfunction
 
+  // Tie-key order, one compare per stream's block, so that no compare is
+  // built as one ripple chain over the whole key.
+  function automatic logic key_less(logic [KEY_W-1:0] a, logic [KEY_W-1:0] b);
+    logic less;
+    less = 1'b0;
+    for (int unsigned k = 0; k < NT_MAX; k++) begin
+      less = a[k*LEVEL_BITS_MAX+:LEVEL_BITS_MAX] < b[k*LEVEL_BITS_MAX+:LEVEL_BITS_MAX]
+          || (a[k*LEVEL_BITS_MAX+:LEVEL_BITS_MAX] == b[k*LEVEL_BITS_MAX+:LEVEL_BITS_MAX] && less);
+    end
+    return less;
+  endfunction
+
   // Two levels of compares in S2 and two in S3. Masked values count as 0,
   // which no metric is below.
   function automatic half_t first_levels(bitmask_t [NUM_CTX-1:0] gate, lbar_t [NUM_CTX-1:0] vals);
@@ -313,6 +325,12 @@ module jsd_llr
     end
   end
 
+  // Tie-key compare a stage ahead of its use. The key of the context is
+  // written only in S4, three cycles before this S3 for the same context.
+  logic s3_key_less;
+
+  assign s3_key_less = key_less(s3_leaf_key_r, key_r[s3_ctx_r]);
+
   // S4: LEAF DECISION
   logic                                      s4_valid_r;
   logic     [       CTX_W-1:0]               s4_ctx_r;
@@ -321,6 +339,7 @@ module jsd_llr
   logic     [RADIUS_PARTS-1:0][METRIC_W-1:0] s4_cand_parts_r;
   bitmask_t                                  s4_leaf_diff_r;
   logic     [       KEY_W-1:0]               s4_leaf_key_r;
+  logic                                      s4_key_less_r;
   vector_t                                   s4_leaf_r;
 
   always_ff @(posedge i_clk) begin
@@ -338,6 +357,7 @@ module jsd_llr
     s4_cand_parts_r  <= s3_cand_parts;
     s4_leaf_diff_r   <= s3_leaf_diff_r;
     s4_leaf_key_r    <= s3_leaf_key_r;
+    s4_key_less_r    <= s3_key_less;
     s4_leaf_r        <= s3_leaf_r;
   end
 
@@ -355,8 +375,7 @@ module jsd_llr
   always_comb begin
     s4_have_ml = have_ml_r[s4_ctx_r];
     s4_lml = lml_r[s4_ctx_r];
-    s4_replace      = !s4_have_ml || (i_s4_metric < s4_lml)
-                    || (i_s4_metric == s4_lml && s4_leaf_key_r < key_r[s4_ctx_r]);
+    s4_replace = !s4_have_ml || (i_s4_metric < s4_lml) || (i_s4_metric == s4_lml && s4_key_less_r);
     s4_lml_new = s4_replace ? i_s4_metric : s4_lml;
     s4_clip_new_sum = {1'b0, i_s4_metric} + {1'b0, i_s4_clip};
     s4_clip_old_sum = {1'b0, s4_lml} + {1'b0, i_s4_clip};
@@ -520,6 +539,11 @@ module jsd_llr
       s4_level_radius = max2(s4_level_radius, s4_level_parts_r[n]);
     end
   end
+
+  // The compare made in S3 still holds in S4.
+  a_key_less_current :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s4_valid_r |-> s4_key_less_r == (s4_leaf_key_r < key_r[s4_ctx_r]));
 
   a_level_radius_bounds_cand :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
