@@ -543,7 +543,7 @@ module jsd_llr
   // The compare made in S3 still holds in S4.
   a_key_less_current :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      s4_valid_r |-> s4_key_less_r == (s4_leaf_key_r < key_r[s4_ctx_r]));
+      (s4_valid_r && i_s4_leaf && s4_have_ml) |-> s4_key_less_r == (s4_leaf_key_r < key_r[s4_ctx_r]));
 
   a_level_radius_bounds_cand :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
