@@ -494,6 +494,47 @@ doorbells the delay was 190, 159, 112, 74 and 29 cycles, and 29 again after
 300 (``make test TESTS=top_h_wait_behind_y``). The worst is within the limit
 of 277 cycles, so the test passes.
 
+Look-ahead results
+~~~~~~~~~~~~~~~~~~
+
+The look-ahead tests of both lists were run on the first RTL with the
+look-ahead, with ``make test VARIANT=mm JOBS=2`` and ``make test
+VARIANT=stream JOBS=1`` and the tests named. Every one passed but
+``stream_lookahead_util_4x4_16``, which is listed as known. ``PAIRS``
+equalled the model's visits at every wait of the tests that read it, which
+is every look-ahead test but the abort, the kill and the utilization runs,
+whose counters are not exact. Beside them ``top_smoke_2x2_llr``,
+``top_abort_mid``, ``top_util_4x4_16``, ``top_random_mix``,
+``top_workload_3x3_64``, ``stream_smoke_2x2_llr`` and ``stream_abort_mid``
+passed.
+
+Engine utilization with the look-ahead on, at the operating point and
+window of ``top_util_4x4_16``:
+
+======  ======  ============  ===============================================================
+build   target  measured      make target
+======  ======  ============  ===============================================================
+mm      90%     96.5%         ``make test TESTS=top_lookahead_util_4x4_16``
+stream  90%     70.7%, known  ``make test VARIANT=stream TESTS=stream_lookahead_util_4x4_16``
+======  ======  ============  ===============================================================
+
+The mm run measured 94.6% without the look-ahead in the same tree
+(``top_util_4x4_16``). The stream figure is set by the 64-bit input, as for
+``stream_util_4x4_16``.
+
+Extra seeds were run by hand on an RTL snapshot a few commits before the
+merged one, and passed: ``top_lookahead_random`` with seeds 110 to 113,
+``top_lookahead_alternate`` with 120 to 122, ``top_lookahead_3x3_64`` with
+130 and 131, and ``stream_lookahead_random`` with 140 and 141. With seed
+132 the generator refused ``top_lookahead_3x3_64``, because no vector of
+those draws had its ML path through a cut of an earlier entry.
+
+On the RTL before the look-ahead, which accepted descriptors with bit 11 of
+word 0 set, ``top_lookahead_alternate`` failed on 9 output bytes of each
+look-ahead job at budget 32 and on ``PAIRS`` (22,956 read against the
+model's 22,416). ``top_lookahead_budget_nt`` passed there, since at budgets
+of Nt to Nt + 2 the few probes changed no output and no visit count.
+
 LLR accuracy
 ~~~~~~~~~~~~
 
