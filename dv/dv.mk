@@ -291,8 +291,11 @@ $(foreach r,$(DV_BAD_RULES),$(call top_test,top_bad_$(r),$(DV_CASES)/bad_desc.sc
 # job rate and fails if a launched job never retires.
 $(call top_test,top_many_jobs_1x1_rate,$(DV_CASES)/many_jobs_1x1.scn,,,dv/unit/dma/jsd_dma_job_probe.sv)
 
-# One engine instead of twelve, on the back-to-back scenario
+# One engine instead of twelve, on the back-to-back scenario, and on jobs
+# alternating the look-ahead, so that plain and look-ahead contexts share one
+# pipeline
 $(call top_test,top_one_engine,$(DV_CASES)/back_to_back.scn,,ENGINES=1)
+$(call top_test,top_lookahead_one_engine,$(DV_CASES)/lookahead_alternate.scn,,ENGINES=1)
 
 # TOP LEVEL OF THE STREAM BUILD
 # The mm scenarios that apply to the stream build, then its own
@@ -301,7 +304,7 @@ DV_STREAM_SHARED := smoke_2x2_hard smoke_2x2_llr nt1_qam4 nt1_qam16_nr4 nt2_qam1
 	corner_4096 bound_small_budget workload_4x4_16 workload_3x3_64 csr_basic ring_wrap \
 	many_jobs_1x1 abort_full reset_full sweep_nt random_mix first_reset_short reset_ring_access \
 	lookahead_4x4_16 lookahead_3x3_64 lookahead_alternate lookahead_mixed_nt8 lookahead_budget_nt \
-	lookahead_corner_4096 lookahead_abort lookahead_random
+	lookahead_corner_4096 lookahead_abort lookahead_random lookahead_reset
 $(foreach c,$(DV_STREAM_SHARED),$(call stream_test,stream_$(c),$(DV_CASES)/$(c).scn))
 $(foreach c,$(filter-out malformed,$(basename $(notdir $(wildcard $(DV_STREAM_CASES)/*.scn)))), \
 	$(call stream_test,stream_$(c),$(DV_STREAM_CASES)/$(c).scn))
