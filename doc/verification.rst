@@ -406,6 +406,10 @@ test                           checks
 ``top_lookahead_abort``        abort after 40 dispatches of three look-ahead
                                jobs, one of them unbounded at 3 dB, then a
                                new look-ahead job
+``top_lookahead_reset``        reset after 30 dispatches of look-ahead jobs,
+                               one unbounded at 3 dB, then look-ahead jobs
+                               and one without it on the same vectors, with
+                               ``PAIRS``
 ``top_lookahead_kill``         a y read error in the middle of the second of
                                three look-ahead jobs, the others checked
                                bit-exact
@@ -415,6 +419,9 @@ test                           checks
 ``top_lookahead_util_4x4_16``  engine utilization of at least 90% with the
                                look-ahead on, at the point and window of
                                ``top_util_4x4_16``
+``top_lookahead_one_engine``   ``top_lookahead_alternate`` on a block of one
+                               engine, so that plain and look-ahead contexts
+                               share one pipeline
 =============================  ===============================================
 
 The look-ahead tests set the descriptor's ``lookahead`` bit with
@@ -503,7 +510,9 @@ VARIANT=stream JOBS=1`` and the tests named. Every one passed but
 ``stream_lookahead_util_4x4_16``, which is listed as known. ``PAIRS``
 equalled the model's visits at every wait of the tests that read it, which
 is every look-ahead test but the abort, the kill and the utilization runs,
-whose counters are not exact. Beside them ``top_smoke_2x2_llr``,
+whose counters are not exact. ``top_lookahead_one_engine`` and both
+``lookahead_reset`` tests were added after this run and passed alone on
+the same RTL. Beside them ``top_smoke_2x2_llr``,
 ``top_abort_mid``, ``top_util_4x4_16``, ``top_random_mix``,
 ``top_workload_3x3_64``, ``stream_smoke_2x2_llr`` and ``stream_abort_mid``
 passed.
@@ -522,8 +531,9 @@ The mm run measured 94.6% without the look-ahead in the same tree
 (``top_util_4x4_16``). The stream figure is set by the 64-bit input, as for
 ``stream_util_4x4_16``.
 
-Extra seeds were run by hand on an RTL snapshot a few commits before the
-merged one, and passed: ``top_lookahead_random`` with seeds 110 to 113,
+Extra seeds were run by hand. On the merged RTL ``top_lookahead_random``
+passed with seeds 150 to 152. On an RTL snapshot a few commits before the
+merged one these passed: ``top_lookahead_random`` with seeds 110 to 113,
 ``top_lookahead_alternate`` with 120 to 122, ``top_lookahead_3x3_64`` with
 130 and 131, and ``stream_lookahead_random`` with 140 and 141. With seed
 132 the generator refused ``top_lookahead_3x3_64``, because no vector of
@@ -1640,11 +1650,12 @@ test                           checks
                                (seeds 1 and 2) and from all ones
 ``stream_reset_ring_access``   the reset falls during ring window accesses,
                                as ``top_reset_ring_access``
-``stream_lookahead_<case>``    the mm look-ahead scenarios but the kill and
-                               the utilization (``4x4_16``, ``3x3_64``,
-                               ``alternate``, ``mixed_nt8``, ``budget_nt``,
-                               ``corner_4096``, ``abort`` and ``random``),
-                               with the sink's ``tready`` low one cycle in four
+``stream_lookahead_<case>``    the mm look-ahead scenarios but the kill, the
+                               one-engine run and the utilization
+                               (``4x4_16``, ``3x3_64``, ``alternate``,
+                               ``mixed_nt8``, ``budget_nt``, ``corner_4096``,
+                               ``abort``, ``reset`` and ``random``), with the
+                               sink's ``tready`` low one cycle in four
 ``stream_lookahead_kill``      a wrong subcarrier on input beat 40 of the
                                second of three look-ahead jobs, the others
                                checked bit-exact
