@@ -539,6 +539,9 @@ merged one these passed: ``top_lookahead_random`` with seeds 110 to 113,
 132 the generator refused ``top_lookahead_3x3_64``, because no vector of
 those draws had its ML path through a cut of an earlier entry.
 
+The look-ahead bins of ``cg_job`` have not been through a coverage run, and
+the look-ahead tests have not run in Verilator.
+
 On the RTL before the look-ahead, which accepted descriptors with bit 11 of
 word 0 set, ``top_lookahead_alternate`` failed on 9 output bytes of each
 look-ahead job at budget 32 and on ``PAIRS`` (22,956 read against the
