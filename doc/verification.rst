@@ -11,6 +11,110 @@ a line-oriented test file, drives the block and compares. Neither the
 generator nor the testbench looks at the RTL, and no expected value comes
 from the design.
 
+Reference model
+---------------
+
+The model in ``dv/model`` is written from the specification alone.
+``make model_selftest`` checks it against hand-worked levels, small jobs and
+the exhaustive fixed-point search of ``dv/model/jsd_exhaustive.py``. Both
+test lists run it.
+
+Look-ahead
+~~~~~~~~~~
+
+``search(..., lookahead=True)`` adds the probe of the specification's section
+"Look-ahead". Every entry of a level builds a new level state, which holds the
+probe phase, the bounds, the phase-D result and the three cuts beside the
+staircase. A probe's cut is cleared from the alive mask of the current
+diagonal when it is made, and the step to the next diagonal drops the pairs
+outside the cuts. The model asserts that every pair it selects is inside the
+cuts and that a cut never rises within one entry. Each visit in the trace
+carries its probe (phase, ranks, levels, metric and outcome), and the result
+counts probes apart from visits. The descriptor field ``lookahead`` (word 0
+bit 11, ``lookahead=1`` in a job line) reaches the search through
+``run_job``.
+
+``make model_selftest`` adds these checks:
+
+* The bisection order on one level state: a 64-QAM level whose phase D ends
+  at t = 1 probes (4,0), (6,0), (7,0) and then (0,4), a 16-QAM level with
+  t = L-1 goes from D to done in one update, and 4-QAM makes one probe per
+  phase.
+* The assertion itself: a pair left alive outside a cut trips it.
+* Three fixed vectors that ``dv/model/lookahead_cases.py`` found by search
+  (the cases are in the table below). The script's finder must still
+  return the re-entry vector from its seed.
+* With an unbounded budget, look-ahead on and off give the same x_ML, λ_ML and
+  λ̄ and never more visits with it on. This runs on both workloads at 0, 6
+  and 12 dB, hard and soft with clip 127, each also checked against the
+  exhaustive search, and on 96 vectors over Nt 1 to 8 with every QAM order
+  alone and mixed, hard and soft, at an SNR that rises with the order so
+  that unbounded searches stay short.
+* With a bounded budget the look-ahead changes the result of at least one
+  vector, every result keeps the metric of its own x_ML, and no search goes
+  over its budget.
+* ``run_job`` passes the bit: the random jobs alternate it and every vector
+  equals a direct search with the same bit.
+
+====================  ==========================================  ==========================================
+case                  vector                                      check
+====================  ==========================================  ==========================================
+last pair             Nt = 1, 16-QAM, soft. The visit of (0,1),   (1,1) is never visited, the trace with
+                      the last pair of diagonal 1, probes (1,1)   look-ahead equals the trace without it
+                      and it is over.                             less (1,1), and there is one visit less.
+re-entry              3x3 64-QAM, hard, unbounded. Level 2 is     Result equal to the exhaustive ML and to
+                      entered again, and the ML path takes a      the search without look-ahead.
+                      pair there that an earlier entry's cuts
+                      exclude.
+axis                  Nt = 1, 64-QAM, soft. Probes (4,4) and      The next probe is (0,4) in phase Q.
+                      (2,2) over, (1,1), (4,0), (6,0) and (7,0)
+                      within.
+====================  ==========================================  ==========================================
+
+``make lookahead-figures`` (outside CI) runs 1,000 vectors per workload and
+SNR at 0 to 12 dB in steps of 2, with the channels and noise of
+``dv/model/llr_accuracy.py`` (ten vectors per channel, clip 127, one LSB
+equal to 0.5 LLR units, soft output). Every vector is searched with an
+unbounded budget with look-ahead off and on, and the run fails on any vector
+whose result differs or whose visits rise. The same vectors at budget 32
+give the share of unclipped LLRs within 1 LSB of the floating-point max-log
+reference, as ``llr_accuracy.py`` counts it. The table goes to
+``lookahead/lookahead_figures.txt`` in the build folder. ``JOBS`` sets the
+number of processes and ``LOOKAHEAD_VECTORS`` the vectors per point.
+
+Results of ``make lookahead-figures JOBS=4`` (seed 1, 34 min on the shared
+machine). Visits and probes are means per vector at an unbounded budget.
+The LLR columns are the shares of unclipped LLRs within 1 LSB at budget 32.
+
+==========  ======  =======  ==========  =========  =======  =========  ================  ===============
+workload    SNR dB  vectors  visits off  visits on  saved %  probes on  LLR off % (b=32)  LLR on % (b=32)
+==========  ======  =======  ==========  =========  =======  =========  ================  ===============
+4x4 16-QAM  0       1000     1746.3      1660.6     4.91     778.6      68.29             68.21
+4x4 16-QAM  2       1000     1494.4      1415.9     5.25     693.4      56.26             56.06
+4x4 16-QAM  4       1000     1276.7      1203.2     5.76     622.0      49.20             49.04
+4x4 16-QAM  6       1000     979.9       920.4      6.07     487.0      43.50             43.12
+4x4 16-QAM  8       1000     926.4       870.6      6.03     453.3      36.98             36.60
+4x4 16-QAM  10      1000     785.1       735.4      6.32     403.3      35.81             35.37
+4x4 16-QAM  12      1000     744.8       698.3      6.25     372.5      32.47             31.94
+4x4 16-QAM  all     7000     1136.2      1072.1     5.65     544.3      46.04             45.69
+3x3 64-QAM  0       1000     5191.3      4860.5     6.37     2186.5     80.30             80.32
+3x3 64-QAM  2       1000     4051.8      3787.6     6.52     1731.7     73.78             73.78
+3x3 64-QAM  4       1000     3520.9      3281.9     6.79     1565.9     69.44             69.49
+3x3 64-QAM  6       1000     3131.7      2906.4     7.19     1459.7     64.32             64.34
+3x3 64-QAM  8       1000     2324.8      2158.7     7.14     1095.5     57.89             57.99
+3x3 64-QAM  10      1000     2399.3      2223.7     7.32     1132.1     51.26             51.43
+3x3 64-QAM  12      1000     1902.9      1763.4     7.33     921.2      44.67             44.93
+3x3 64-QAM  all     7000     3217.5      2997.5     6.84     1441.8     62.97             63.05
+==========  ======  =======  ==========  =========  =======  =========  ================  ===============
+
+Every one of the 14,000 vectors gave the same result with the look-ahead on
+and off, and none made more visits with it on. The look-ahead saves 4.9% to
+7.3% of the visits, more for 64-QAM than for 16-QAM and more at high SNR
+than at low. At budget 32 many bits have no counter-hypothesis or a poor
+one, so the LLR shares are far below the 99% of the accuracy target, which
+applies at an unbounded budget. The look-ahead moves them by at most 0.53
+points, down for 4x4 16-QAM at every SNR and up or level for 3x3 64-QAM.
+
 Testbench
 ---------
 
@@ -867,9 +971,10 @@ The engine unit testbench (``dv/unit/eng``) loads vectors into one
 model's search. Each record carries the ``lookahead`` bit, which the
 testbench drives into the load header. The random sets of ``unit_eng``,
 ``unit_eng_wide``, ``unit_eng_edge``, ``unit_eng_junk``, ``unit_eng_stream``,
-``unit_eng_reset``, ``unit_eng_kill`` and ``unit_eng_reset_idle`` have the bit
-set on every other vector, so that vectors with and without the probe share
-the engine's contexts.
+``unit_eng_reset``, ``unit_eng_kill``, ``unit_eng_reset_idle`` and
+``unit_eng_kill_mid`` have the bit set on every other vector, so that vectors
+with and without the probe share the engine's contexts and a kill in
+mid-visit also meets a probe in flight.
 
 With ``+probes=1`` a monitor on the ports of ``u_pen`` compares every probe
 with the model's probe trace: the visit that carries it, its level, the PAM
@@ -895,31 +1000,44 @@ test                    vectors                                       checks
                         budgets Nt and 32, and unbounded where the    more visits)
                         exhaustive search has at most 2^16 points;
                         mixed orders at Nt 2 to 8, budgets Nt, 32
-                        and 1024
+                        and 1024; the probes reach every phase with
+                        the probe over and not, the visited pair
+                        removed and not, at the end of a diagonal
+                        and before it (24 bins)
 ``unit_eng_l1``         8 vectors at Nt 2 with a 16-QAM level whose   every probe and the visits of each vector;
                         visit of (1,0) probes (2,2) over and whose    a visit of (1,1) adds one visit
                         visit of (0,1) probes (1,1) over, both
                         visits kept, then (2,0) within and one more
                         visit of that entry; the search ends before
-                        its budget (review case L1)
+                        its budget (look-ahead review case LA1)
 ``unit_eng_l2``         8 vectors, 3x3 64-QAM, hard, unbounded, in    results against the model and the
                         which a pair on the ML path lies outside      exhaustive search, visit sum
                         the cuts of the first entry of its level
-                        (review case L2)
+                        (look-ahead review case LA2)
 ``unit_eng_l3``         8 vectors at Nt 2 with a 64-QAM level whose   every probe and the visits of each vector
                         probes are (4,4) and (2,2) over, (1,1),
                         (4,0), (6,0) and (7,0) within, then (0,4)
-                        (review case L3)
+                        (look-ahead review case LA3)
 ======================  ============================================  ===========================================
 
 To see that the fixed vectors tell the review's faults apart, we planted each
-fault in a scratch copy of the model's search, which is not kept. The L1
+fault in a scratch copy of the model's search, which is not kept. The LA1
 fault (the next diagonal built without the turn's cut) changed the visit
-count of all 8 vectors of ``unit_eng_l1``, the L2 fault (cuts and probe
+count of all 8 vectors of ``unit_eng_l1``, the LA2 fault (cuts and probe
 state kept into the next entry) gave a hard decision other than the
-exhaustive search's on all 8 vectors of ``unit_eng_l2``, and the L3 fault
+exhaustive search's on all 8 vectors of ``unit_eng_l2``, and the LA3 fault
 (phase Q started from the shared lower bound) changed the probes of all 8
 vectors of ``unit_eng_l3``.
+
+All four tests passed with the seeds of the list (``make test
+TESTS=unit_eng_lookahead,unit_eng_l1,unit_eng_l2,unit_eng_l3``), with 191
+probes compared in ``unit_eng_l1`` and 2120 in ``unit_eng_l3``, and so did
+every other engine unit test with its look-ahead share. Outside the list we
+also ran the testbench with ``+probes=1`` by hand on the ``lookahead`` set at
+seeds 2 to 7, on the ``small`` set with the bit on every other vector at
+seeds 1 and 2, and on the ``wide``, ``edge``, ``masks`` and ``limit`` sets
+with the bit on every vector at seed 3. These twelve runs compared 91,144
+probes with no mismatch.
 
 Cover points
 ------------

@@ -190,6 +190,7 @@ $(call qrd_unit_test,unit_qrd,--mode mix,)
 $(call qrd_unit_test,unit_qrd_rate4x4,--mode rate4 --count 200,+gap=0 +stall=0 +rate=8)
 $(call qrd_unit_test,unit_qrd_rate8x8,--mode rate8 --count 120,+gap=0 +stall=0 +rate=32)
 $(call qrd_unit_test,unit_qrd_reset,--mode mix,+reset_at=97)
+
 # Every other vector of these sets has the look-ahead on, so that vectors
 # with and without it share the engine.
 $(call eng_unit_test,unit_eng,--set small --jitter --lookahead alternate,)
@@ -204,7 +205,9 @@ $(call eng_unit_test,unit_eng_reset_idle,--set edge --lookahead alternate,+reset
 # Hazards of the engine's stage split, each on vectors whose model trace
 # shows the event
 $(foreach s,radius backtrack single ties review limit,$(call eng_unit_test,unit_eng_$(s),--set $(s) --jitter,))
-$(call eng_unit_test,unit_eng_kill_mid,--set backtrack,+kill_mid=70)
+# Every other vector of the kills in mid-visit has the look-ahead on, so that
+# a kill also meets a probe in flight.
+$(call eng_unit_test,unit_eng_kill_mid,--set backtrack --lookahead alternate,+kill_mid=70)
 $(call eng_unit_test,unit_eng_masks,--set masks,+serial=1)
 
 # Four results queued at the result buffer: from the first load beat to the
@@ -241,6 +244,11 @@ DV_FORMAL_HBUF_BIND := dv/formal/jsd_hbuf_check.sv dv/formal/jsd_hbuf_bind.sv
 DV_FORMAL_CSR_BIND := dv/formal/jsd_csr_check.sv dv/formal/jsd_csr_ring_inv.sv dv/formal/jsd_csr_bind.sv
 
 $(call eng_unit_test,sva_eng,--set small --jitter,,$$(DV_FORMAL_ENG_BIND))
+# The same checkers on model vectors of which every other one searches with
+# the look-ahead
+$(call sim_test_rule,sva_eng_lookahead,jsd_eng_tb,,$$(call dv_unit_sources,pen|llr|eng) $$(DV_FORMAL_ENG_BIND) \
+	dv/unit/eng/jsd_eng_tb.sv,+cases=$$(TEST_DIR)/cases.txt, \
+	$$(PYTHON) -B dv/model/dump_eng.py $$(TEST_DIR)/cases.txt --seed $$(SEED) --lookahead alternate)
 $(call case_dir_test,sva_rob,rob,--jobs 14,+full=1,$$(DV_FORMAL_ROB_BIND))
 $(call unit_test,sva_disp,disp,SCENARIO=0 CONTEXTS_USED=2,$$(DV_FORMAL_DISP_BIND))
 $(call unit_test,sva_hbuf,hbuf,KILL_PERCENT=50,$$(DV_FORMAL_HBUF_BIND))
@@ -438,8 +446,8 @@ $(FORMAL_RULES): formal_%:
 	fi
 
 # LOOK-AHEAD FIGURES OF THE MODEL
-# Outside CI: about 14,000 vectors, each searched unbounded with the
-# look-ahead off and on, take the better part of an hour on four processes.
+# Outside CI: 14,000 vectors, each searched unbounded with the look-ahead
+# off and on, took 34 min with JOBS=4 on the shared machine.
 LOOKAHEAD_DIR ?= $(BUILD_DIR)/lookahead
 LOOKAHEAD_VECTORS ?= 1000
 .PHONY: lookahead-figures
