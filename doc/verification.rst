@@ -608,18 +608,18 @@ of 277 cycles, so the test passes.
 Look-ahead results
 ~~~~~~~~~~~~~~~~~~
 
-The look-ahead tests of both lists were run on the first RTL with the
-look-ahead, with ``make test VARIANT=mm JOBS=2`` and ``make test
-VARIANT=stream JOBS=1`` and the tests named. Every one passed but
-``stream_lookahead_util_4x4_16``, which is listed as known. ``PAIRS``
-equalled the model's visits at every wait of the tests that read it, which
-is every look-ahead test but the abort, the kill and the utilization runs,
-whose counters are not exact. ``top_lookahead_one_engine`` and both
-``lookahead_reset`` tests were added after this run and passed alone on
-the same RTL. Beside them ``top_smoke_2x2_llr``,
-``top_abort_mid``, ``top_util_4x4_16``, ``top_random_mix``,
-``top_workload_3x3_64``, ``stream_smoke_2x2_llr`` and ``stream_abort_mid``
-passed.
+The 12 look-ahead tests of the mm list and the 11 of the stream list were
+run with ``make test JOBS=2`` and the tests named, on the RTL after the
+enumerator's last change. Every one passed but
+``stream_lookahead_util_4x4_16``, which is listed as known, and so did
+``top_smoke_2x2_hard``, ``top_util_4x4_16`` and ``stream_smoke_2x2_hard``
+beside them. ``PAIRS`` equalled the model's visits at every wait of the tests
+that read it, which is every look-ahead test but the abort, the kill and
+the utilization runs, whose counters are not exact. On the first RTL with
+the look-ahead, one merge earlier, the same tests but the reset and
+one-engine runs had passed, with ``top_smoke_2x2_llr``, ``top_abort_mid``,
+``top_random_mix``, ``top_workload_3x3_64``, ``stream_smoke_2x2_llr`` and
+``stream_abort_mid``.
 
 Engine utilization with the look-ahead on, at the operating point and
 window of ``top_util_4x4_16``:
@@ -635,8 +635,11 @@ The mm run measured 94.6% without the look-ahead in the same tree
 (``top_util_4x4_16``). The stream figure is set by the 64-bit input, as for
 ``stream_util_4x4_16``.
 
-Extra seeds were run by hand. On the merged RTL ``top_lookahead_random``
-passed with seeds 150 to 152. On an RTL snapshot a few commits before the
+Extra seeds were run by hand. On the first merged RTL with the look-ahead
+``top_lookahead_random`` passed with seeds 150 to 155,
+``top_lookahead_one_engine`` with 103 to 105, ``stream_lookahead_random``
+with 161 and 162 and ``stream_lookahead_alternate`` with 170 and 171. On an
+RTL snapshot a few commits before the
 merged one these passed: ``top_lookahead_random`` with seeds 110 to 113,
 ``top_lookahead_alternate`` with 120 to 122, ``top_lookahead_3x3_64`` with
 130 and 131, and ``stream_lookahead_random`` with 140 and 141. With seed
