@@ -510,6 +510,10 @@ test                           checks
 ``top_lookahead_abort``        abort after 40 dispatches of three look-ahead
                                jobs, one of them unbounded at 3 dB, then a
                                new look-ahead job
+``top_lookahead_reset``        reset after 30 dispatches of look-ahead jobs,
+                               one unbounded at 3 dB, then look-ahead jobs
+                               and one without it on the same vectors, with
+                               ``PAIRS``
 ``top_lookahead_kill``         a y read error in the middle of the second of
                                three look-ahead jobs, the others checked
                                bit-exact
@@ -519,6 +523,9 @@ test                           checks
 ``top_lookahead_util_4x4_16``  engine utilization of at least 90% with the
                                look-ahead on, at the point and window of
                                ``top_util_4x4_16``
+``top_lookahead_one_engine``   ``top_lookahead_alternate`` on a block of one
+                               engine, so that plain and look-ahead contexts
+                               share one pipeline
 =============================  ===============================================
 
 The look-ahead tests set the descriptor's ``lookahead`` bit with
@@ -597,6 +604,56 @@ those cycles. With 16, 48, 96, 150 and 200 more cycles between the two
 doorbells the delay was 190, 159, 112, 74 and 29 cycles, and 29 again after
 300 (``make test TESTS=top_h_wait_behind_y``). The worst is within the limit
 of 277 cycles, so the test passes.
+
+Look-ahead results
+~~~~~~~~~~~~~~~~~~
+
+The 12 look-ahead tests of the mm list and the 11 of the stream list were
+run with ``make test JOBS=2`` and the tests named, on the RTL after the
+enumerator's last change. Every one passed but
+``stream_lookahead_util_4x4_16``, which is listed as known, and so did
+``top_smoke_2x2_hard``, ``top_util_4x4_16`` and ``stream_smoke_2x2_hard``
+beside them. ``PAIRS`` equalled the model's visits at every wait of the tests
+that read it, which is every look-ahead test but the abort, the kill and
+the utilization runs, whose counters are not exact. On the first RTL with
+the look-ahead, one merge earlier, the same tests but the reset and
+one-engine runs had passed, with ``top_smoke_2x2_llr``, ``top_abort_mid``,
+``top_random_mix``, ``top_workload_3x3_64``, ``stream_smoke_2x2_llr`` and
+``stream_abort_mid``.
+
+Engine utilization with the look-ahead on, at the operating point and
+window of ``top_util_4x4_16``:
+
+======  ======  ============  ===============================================================
+build   target  measured      make target
+======  ======  ============  ===============================================================
+mm      90%     96.5%         ``make test TESTS=top_lookahead_util_4x4_16``
+stream  90%     70.7%, known  ``make test VARIANT=stream TESTS=stream_lookahead_util_4x4_16``
+======  ======  ============  ===============================================================
+
+The mm run measured 94.6% without the look-ahead in the same tree
+(``top_util_4x4_16``). The stream figure is set by the 64-bit input, as for
+``stream_util_4x4_16``.
+
+Extra seeds were run by hand. On the first merged RTL with the look-ahead
+``top_lookahead_random`` passed with seeds 150 to 155,
+``top_lookahead_one_engine`` with 103 to 105, ``stream_lookahead_random``
+with 161 and 162 and ``stream_lookahead_alternate`` with 170 and 171. On an
+RTL snapshot a few commits before the
+merged one these passed: ``top_lookahead_random`` with seeds 110 to 113,
+``top_lookahead_alternate`` with 120 to 122, ``top_lookahead_3x3_64`` with
+130 and 131, and ``stream_lookahead_random`` with 140 and 141. With seed
+132 the generator refused ``top_lookahead_3x3_64``, because no vector of
+those draws had its ML path through a cut of an earlier entry.
+
+The look-ahead bins of ``cg_job`` have not been through a coverage run, and
+the look-ahead tests have not run in Verilator.
+
+On the RTL before the look-ahead, which accepted descriptors with bit 11 of
+word 0 set, ``top_lookahead_alternate`` failed on 9 output bytes of each
+look-ahead job at budget 32 and on ``PAIRS`` (22,956 read against the
+model's 22,416). ``top_lookahead_budget_nt`` passed there, since at budgets
+of Nt to Nt + 2 the few probes changed no output and no visit count.
 
 LLR accuracy
 ~~~~~~~~~~~~
@@ -1717,11 +1774,12 @@ test                           checks
                                (seeds 1 and 2) and from all ones
 ``stream_reset_ring_access``   the reset falls during ring window accesses,
                                as ``top_reset_ring_access``
-``stream_lookahead_<case>``    the mm look-ahead scenarios but the kill and
-                               the utilization (``4x4_16``, ``3x3_64``,
-                               ``alternate``, ``mixed_nt8``, ``budget_nt``,
-                               ``corner_4096``, ``abort`` and ``random``),
-                               with the sink's ``tready`` low one cycle in four
+``stream_lookahead_<case>``    the mm look-ahead scenarios but the kill, the
+                               one-engine run and the utilization
+                               (``4x4_16``, ``3x3_64``, ``alternate``,
+                               ``mixed_nt8``, ``budget_nt``, ``corner_4096``,
+                               ``abort``, ``reset`` and ``random``), with the
+                               sink's ``tready`` low one cycle in four
 ``stream_lookahead_kill``      a wrong subcarrier on input beat 40 of the
                                second of three look-ahead jobs, the others
                                checked bit-exact
