@@ -942,15 +942,16 @@ exhaustive search's on all 8 vectors of ``unit_eng_l2``, and the L3 fault
 (phase Q started from the shared lower bound) changed the probes of all 8
 vectors of ``unit_eng_l3``.
 
-All four tests passed with the seeds of the list (``make test
-TESTS=unit_eng_lookahead,unit_eng_l1,unit_eng_l2,unit_eng_l3``), with 191
-probes compared in ``unit_eng_l1`` and 2120 in ``unit_eng_l3``, and so did
-every other engine unit test with its look-ahead share. Outside the list we
-also ran the testbench with ``+probes=1`` by hand on the ``lookahead`` set at
-seeds 2 to 7, on the ``small`` set with the bit on every other vector at
-seeds 1 and 2, and on the ``wide``, ``edge``, ``masks`` and ``limit`` sets
-with the bit on every vector at seed 3. These twelve runs compared 91,144
-probes with no mismatch.
+The list also runs ``unit_eng_lookahead`` at seed 2
+(``unit_eng_lookahead_s2``). All five passed with the seeds of the list
+(``make test TESTS=unit_eng_lookahead,unit_eng_lookahead_s2,unit_eng_l1,``
+``unit_eng_l2,unit_eng_l3``), with 191 probes compared in ``unit_eng_l1``
+and 2120 in ``unit_eng_l3``, and so did every other engine unit test with
+its look-ahead share. Outside the list we also ran the testbench with
+``+probes=1`` by hand on the ``lookahead`` set at seeds 2 to 7, on the
+``small`` set with the bit on every other vector at seeds 1 and 2, and on
+the ``wide``, ``edge``, ``masks`` and ``limit`` sets with the bit on every
+vector at seed 3. These twelve runs compared 91,144 probes with no mismatch.
 
 Cover points
 ------------
