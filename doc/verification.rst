@@ -638,8 +638,12 @@ The mm run measured 94.6% without the look-ahead in the same tree
 Extra seeds were run by hand. On the first merged RTL with the look-ahead
 ``top_lookahead_random`` passed with seeds 150 to 155,
 ``top_lookahead_one_engine`` with 103 to 105, ``stream_lookahead_random``
-with 161 and 162 and ``stream_lookahead_alternate`` with 170 and 171. On an
-RTL snapshot a few commits before the
+with 161 and 162 and ``stream_lookahead_alternate`` with 170 and 171. On
+the RTL after the enumerator's last change one more seed of each of these
+passed: ``top_lookahead_budget_nt`` 180, ``_corner_4096`` 183,
+``_mixed_nt8`` 185, ``_abort`` 187, ``_kill`` 188, ``_reset`` 189 and
+``_4x4_16`` 190, and ``stream_lookahead_mixed_nt8`` 186 and
+``stream_lookahead_reset`` 191. On an RTL snapshot a few commits before the
 merged one these passed: ``top_lookahead_random`` with seeds 110 to 113,
 ``top_lookahead_alternate`` with 120 to 122, ``top_lookahead_3x3_64`` with
 130 and 131, and ``stream_lookahead_random`` with 140 and 141. With seed
