@@ -609,11 +609,11 @@ Look-ahead results
 ~~~~~~~~~~~~~~~~~~
 
 The 12 look-ahead tests of the mm list and the 11 of the stream list were
-run with ``make test JOBS=2`` and the tests named, on the RTL after the
-enumerator's last change. Every one passed but
-``stream_lookahead_util_4x4_16``, which is listed as known, and so did
-``top_smoke_2x2_hard``, ``top_util_4x4_16`` and ``stream_smoke_2x2_hard``
-beside them. ``PAIRS`` equalled the model's visits at every wait of the tests
+run with ``make test VARIANT=mm JOBS=2`` and ``make test VARIANT=stream
+JOBS=2`` and the tests named, on the RTL after the enumerator's last
+change, together with ``top_smoke_2x2_hard``, ``top_util_4x4_16`` and
+``stream_smoke_2x2_hard``. Every one passed but
+``stream_lookahead_util_4x4_16``, which is listed as known. ``PAIRS`` equalled the model's visits at every wait of the tests
 that read it, which is every look-ahead test but the abort, the kill and
 the utilization runs, whose counters are not exact. On the first RTL with
 the look-ahead, one merge earlier, the same tests but the reset and
