@@ -609,11 +609,11 @@ Look-ahead results
 ~~~~~~~~~~~~~~~~~~
 
 The 12 look-ahead tests of the mm list and the 11 of the stream list were
-run with ``make test JOBS=2`` and the tests named, on the RTL after the
-enumerator's last change. Every one passed but
-``stream_lookahead_util_4x4_16``, which is listed as known, and so did
-``top_smoke_2x2_hard``, ``top_util_4x4_16`` and ``stream_smoke_2x2_hard``
-beside them. ``PAIRS`` equalled the model's visits at every wait of the tests
+run with ``make test VARIANT=mm JOBS=2`` and ``make test VARIANT=stream
+JOBS=2`` and the tests named, on the RTL after the enumerator's last
+change, together with ``top_smoke_2x2_hard``, ``top_util_4x4_16`` and
+``stream_smoke_2x2_hard``. Every one passed but
+``stream_lookahead_util_4x4_16``, which is listed as known. ``PAIRS`` equalled the model's visits at every wait of the tests
 that read it, which is every look-ahead test but the abort, the kill and
 the utilization runs, whose counters are not exact. On the first RTL with
 the look-ahead, one merge earlier, the same tests but the reset and
@@ -638,8 +638,12 @@ The mm run measured 94.6% without the look-ahead in the same tree
 Extra seeds were run by hand. On the first merged RTL with the look-ahead
 ``top_lookahead_random`` passed with seeds 150 to 155,
 ``top_lookahead_one_engine`` with 103 to 105, ``stream_lookahead_random``
-with 161 and 162 and ``stream_lookahead_alternate`` with 170 and 171. On an
-RTL snapshot a few commits before the
+with 161 and 162 and ``stream_lookahead_alternate`` with 170 and 171. On
+the RTL after the enumerator's last change one more seed of each of these
+passed: ``top_lookahead_budget_nt`` 180, ``_corner_4096`` 183,
+``_mixed_nt8`` 185, ``_abort`` 187, ``_kill`` 188, ``_reset`` 189 and
+``_4x4_16`` 190, and ``stream_lookahead_mixed_nt8`` 186 and
+``stream_lookahead_reset`` 191. On an RTL snapshot a few commits before the
 merged one these passed: ``top_lookahead_random`` with seeds 110 to 113,
 ``top_lookahead_alternate`` with 120 to 122, ``top_lookahead_3x3_64`` with
 130 and 131, and ``stream_lookahead_random`` with 140 and 141. With seed
