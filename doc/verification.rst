@@ -82,6 +82,39 @@ reference, as ``llr_accuracy.py`` counts it. The table goes to
 ``lookahead/lookahead_figures.txt`` in the build folder. ``JOBS`` sets the
 number of processes and ``LOOKAHEAD_VECTORS`` the vectors per point.
 
+Results of ``make lookahead-figures JOBS=4`` (seed 1, 34 min on the shared
+machine). Visits and probes are means per vector at an unbounded budget.
+The LLR columns are the shares of unclipped LLRs within 1 LSB at budget 32.
+
+==========  ======  =======  ==========  =========  =======  =========  ================  ===============
+workload    SNR dB  vectors  visits off  visits on  saved %  probes on  LLR off % (b=32)  LLR on % (b=32)
+==========  ======  =======  ==========  =========  =======  =========  ================  ===============
+4x4 16-QAM  0       1000     1746.3      1660.6     4.91     778.6      68.29             68.21
+4x4 16-QAM  2       1000     1494.4      1415.9     5.25     693.4      56.26             56.06
+4x4 16-QAM  4       1000     1276.7      1203.2     5.76     622.0      49.20             49.04
+4x4 16-QAM  6       1000     979.9       920.4      6.07     487.0      43.50             43.12
+4x4 16-QAM  8       1000     926.4       870.6      6.03     453.3      36.98             36.60
+4x4 16-QAM  10      1000     785.1       735.4      6.32     403.3      35.81             35.37
+4x4 16-QAM  12      1000     744.8       698.3      6.25     372.5      32.47             31.94
+4x4 16-QAM  all     7000     1136.2      1072.1     5.65     544.3      46.04             45.69
+3x3 64-QAM  0       1000     5191.3      4860.5     6.37     2186.5     80.30             80.32
+3x3 64-QAM  2       1000     4051.8      3787.6     6.52     1731.7     73.78             73.78
+3x3 64-QAM  4       1000     3520.9      3281.9     6.79     1565.9     69.44             69.49
+3x3 64-QAM  6       1000     3131.7      2906.4     7.19     1459.7     64.32             64.34
+3x3 64-QAM  8       1000     2324.8      2158.7     7.14     1095.5     57.89             57.99
+3x3 64-QAM  10      1000     2399.3      2223.7     7.32     1132.1     51.26             51.43
+3x3 64-QAM  12      1000     1902.9      1763.4     7.33     921.2      44.67             44.93
+3x3 64-QAM  all     7000     3217.5      2997.5     6.84     1441.8     62.97             63.05
+==========  ======  =======  ==========  =========  =======  =========  ================  ===============
+
+Every one of the 14,000 vectors gave the same result with the look-ahead on
+and off, and none made more visits with it on. The look-ahead saves 4.9% to
+7.3% of the visits, more for 64-QAM than for 16-QAM and more at high SNR
+than at low. At budget 32 many bits have no counter-hypothesis or a poor
+one, so the LLR shares are far below the 99% of the accuracy target, which
+applies at an unbounded budget. The look-ahead moves them by at most 0.53
+points, down for 4x4 16-QAM at every SNR and up or level for 3x3 64-QAM.
+
 Testbench
 ---------
 
@@ -477,6 +510,10 @@ test                           checks
 ``top_lookahead_abort``        abort after 40 dispatches of three look-ahead
                                jobs, one of them unbounded at 3 dB, then a
                                new look-ahead job
+``top_lookahead_reset``        reset after 30 dispatches of look-ahead jobs,
+                               one unbounded at 3 dB, then look-ahead jobs
+                               and one without it on the same vectors, with
+                               ``PAIRS``
 ``top_lookahead_kill``         a y read error in the middle of the second of
                                three look-ahead jobs, the others checked
                                bit-exact
@@ -486,6 +523,9 @@ test                           checks
 ``top_lookahead_util_4x4_16``  engine utilization of at least 90% with the
                                look-ahead on, at the point and window of
                                ``top_util_4x4_16``
+``top_lookahead_one_engine``   ``top_lookahead_alternate`` on a block of one
+                               engine, so that plain and look-ahead contexts
+                               share one pipeline
 =============================  ===============================================
 
 The look-ahead tests set the descriptor's ``lookahead`` bit with
@@ -564,6 +604,60 @@ those cycles. With 16, 48, 96, 150 and 200 more cycles between the two
 doorbells the delay was 190, 159, 112, 74 and 29 cycles, and 29 again after
 300 (``make test TESTS=top_h_wait_behind_y``). The worst is within the limit
 of 277 cycles, so the test passes.
+
+Look-ahead results
+~~~~~~~~~~~~~~~~~~
+
+The 12 look-ahead tests of the mm list and the 11 of the stream list were
+run with ``make test VARIANT=mm JOBS=2`` and ``make test VARIANT=stream
+JOBS=2`` and the tests named, on the RTL after the enumerator's last
+change, together with ``top_smoke_2x2_hard``, ``top_util_4x4_16`` and
+``stream_smoke_2x2_hard``. Every one passed but
+``stream_lookahead_util_4x4_16``, which is listed as known. ``PAIRS`` equalled the model's visits at every wait of the tests
+that read it, which is every look-ahead test but the abort, the kill and
+the utilization runs, whose counters are not exact. On the first RTL with
+the look-ahead, one merge earlier, the same tests but the reset and
+one-engine runs had passed, with ``top_smoke_2x2_llr``, ``top_abort_mid``,
+``top_random_mix``, ``top_workload_3x3_64``, ``stream_smoke_2x2_llr`` and
+``stream_abort_mid``.
+
+Engine utilization with the look-ahead on, at the operating point and
+window of ``top_util_4x4_16``:
+
+======  ======  ============  ===============================================================
+build   target  measured      make target
+======  ======  ============  ===============================================================
+mm      90%     96.5%         ``make test TESTS=top_lookahead_util_4x4_16``
+stream  90%     70.7%, known  ``make test VARIANT=stream TESTS=stream_lookahead_util_4x4_16``
+======  ======  ============  ===============================================================
+
+The mm run measured 94.6% without the look-ahead in the same tree
+(``top_util_4x4_16``). The stream figure is set by the 64-bit input, as for
+``stream_util_4x4_16``.
+
+Extra seeds were run by hand. On the first merged RTL with the look-ahead
+``top_lookahead_random`` passed with seeds 150 to 155,
+``top_lookahead_one_engine`` with 103 to 105, ``stream_lookahead_random``
+with 161 and 162 and ``stream_lookahead_alternate`` with 170 and 171. On
+the RTL after the enumerator's last change one more seed of each of these
+passed: ``top_lookahead_budget_nt`` 180, ``_corner_4096`` 183,
+``_mixed_nt8`` 185, ``_abort`` 187, ``_kill`` 188, ``_reset`` 189 and
+``_4x4_16`` 190, and ``stream_lookahead_mixed_nt8`` 186 and
+``stream_lookahead_reset`` 191. On an RTL snapshot a few commits before the
+merged one these passed: ``top_lookahead_random`` with seeds 110 to 113,
+``top_lookahead_alternate`` with 120 to 122, ``top_lookahead_3x3_64`` with
+130 and 131, and ``stream_lookahead_random`` with 140 and 141. With seed
+132 the generator refused ``top_lookahead_3x3_64``, because no vector of
+those draws had its ML path through a cut of an earlier entry.
+
+The look-ahead bins of ``cg_job`` have not been through a coverage run, and
+the look-ahead tests have not run in Verilator.
+
+On the RTL before the look-ahead, which accepted descriptors with bit 11 of
+word 0 set, ``top_lookahead_alternate`` failed on 9 output bytes of each
+look-ahead job at budget 32 and on ``PAIRS`` (22,956 read against the
+model's 22,416). ``top_lookahead_budget_nt`` passed there, since at budgets
+of Nt to Nt + 2 the few probes changed no output and no visit count.
 
 LLR accuracy
 ~~~~~~~~~~~~
@@ -922,35 +1016,36 @@ test                    vectors                                       checks
                         visit of (0,1) probes (1,1) over, both
                         visits kept, then (2,0) within and one more
                         visit of that entry; the search ends before
-                        its budget (look-ahead review case L1)
+                        its budget (look-ahead review case LA1)
 ``unit_eng_l2``         8 vectors, 3x3 64-QAM, hard, unbounded, in    results against the model and the
                         which a pair on the ML path lies outside      exhaustive search, visit sum
                         the cuts of the first entry of its level
-                        (look-ahead review case L2)
+                        (look-ahead review case LA2)
 ``unit_eng_l3``         8 vectors at Nt 2 with a 64-QAM level whose   every probe and the visits of each vector
                         probes are (4,4) and (2,2) over, (1,1),
                         (4,0), (6,0) and (7,0) within, then (0,4)
-                        (look-ahead review case L3)
+                        (look-ahead review case LA3)
 ======================  ============================================  ===========================================
 
 To see that the fixed vectors tell the review's faults apart, we planted each
-fault in a scratch copy of the model's search, which is not kept. The L1
+fault in a scratch copy of the model's search, which is not kept. The LA1
 fault (the next diagonal built without the turn's cut) changed the visit
-count of all 8 vectors of ``unit_eng_l1``, the L2 fault (cuts and probe
+count of all 8 vectors of ``unit_eng_l1``, the LA2 fault (cuts and probe
 state kept into the next entry) gave a hard decision other than the
-exhaustive search's on all 8 vectors of ``unit_eng_l2``, and the L3 fault
+exhaustive search's on all 8 vectors of ``unit_eng_l2``, and the LA3 fault
 (phase Q started from the shared lower bound) changed the probes of all 8
 vectors of ``unit_eng_l3``.
 
-All four tests passed with the seeds of the list (``make test
-TESTS=unit_eng_lookahead,unit_eng_l1,unit_eng_l2,unit_eng_l3``), with 191
-probes compared in ``unit_eng_l1`` and 2120 in ``unit_eng_l3``, and so did
-every other engine unit test with its look-ahead share. Outside the list we
-also ran the testbench with ``+probes=1`` by hand on the ``lookahead`` set at
-seeds 2 to 7, on the ``small`` set with the bit on every other vector at
-seeds 1 and 2, and on the ``wide``, ``edge``, ``masks`` and ``limit`` sets
-with the bit on every vector at seed 3. These twelve runs compared 91,144
-probes with no mismatch.
+The list also runs ``unit_eng_lookahead`` at seed 2
+(``unit_eng_lookahead_s2``). All five passed with the seeds of the list
+(``make test TESTS=unit_eng_lookahead,unit_eng_lookahead_s2,unit_eng_l1,``
+``unit_eng_l2,unit_eng_l3``), with 191 probes compared in ``unit_eng_l1``
+and 2120 in ``unit_eng_l3``, and so did every other engine unit test with
+its look-ahead share. Outside the list we also ran the testbench with
+``+probes=1`` by hand on the ``lookahead`` set at seeds 2 to 7, on the
+``small`` set with the bit on every other vector at seeds 1 and 2, and on
+the ``wide``, ``edge``, ``masks`` and ``limit`` sets with the bit on every
+vector at seed 3. These twelve runs compared 91,144 probes with no mismatch.
 
 Cover points
 ------------
@@ -1684,11 +1779,12 @@ test                           checks
                                (seeds 1 and 2) and from all ones
 ``stream_reset_ring_access``   the reset falls during ring window accesses,
                                as ``top_reset_ring_access``
-``stream_lookahead_<case>``    the mm look-ahead scenarios but the kill and
-                               the utilization (``4x4_16``, ``3x3_64``,
-                               ``alternate``, ``mixed_nt8``, ``budget_nt``,
-                               ``corner_4096``, ``abort`` and ``random``),
-                               with the sink's ``tready`` low one cycle in four
+``stream_lookahead_<case>``    the mm look-ahead scenarios but the kill, the
+                               one-engine run and the utilization
+                               (``4x4_16``, ``3x3_64``, ``alternate``,
+                               ``mixed_nt8``, ``budget_nt``, ``corner_4096``,
+                               ``abort``, ``reset`` and ``random``), with the
+                               sink's ``tready`` low one cycle in four
 ``stream_lookahead_kill``      a wrong subcarrier on input beat 40 of the
                                second of three look-ahead jobs, the others
                                checked bit-exact
