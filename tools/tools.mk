@@ -127,8 +127,9 @@ LAYOUT_EXE ?= $(shell command -v laypnr)
 # Port delays are taken from the clock at one register of the unit (see the
 # SDC), which stands for the whole tree only where its skew is small. The
 # default bound is a tenth of the period, and a unit with macros came out with
-# 300 ps, so the tree is built to the Makefile's LAYOUT_CTS_SKEW.
-LAYOUT_TOOL_ARGS = CTS_ARGS="-max_skew $(LAYOUT_CTS_SKEW)"
+# 300 ps, so the tree is built to the Makefile's LAYOUT_CTS_SKEW, or to the
+# unit's own target where the recipe sets skew.
+LAYOUT_TOOL_ARGS = CTS_ARGS="-max_skew $${skew:-$(LAYOUT_CTS_SKEW)}"
 
 TOOL_VERSIONS = $(VERILATOR) --version; $(SLANG) --version; $(GATESYN) --version; \
 	$(POPPY) --version; laypnr --version; eqcheck --version; \
