@@ -182,13 +182,18 @@ LAYOUT_MAX_SKEW := 50
 # 50 ps, the stream interface unit came out at 49.0 and 51.0 ps in two runs.
 LAYOUT_CTS_SKEW := 40
 
+# Units whose tree is built tighter, as UNIT:PS. The engine's tree came out
+# at 55.0 ps when built to 40 ps, once the look-ahead was added.
+LAYOUT_CTS_SKEW_UNITS := jsd_eng:30
+
 pnr-layout:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME must name the folder of OpenROAD-flow-scripts"; exit 1; }
 	@test -n "$(LAYOUT_EXE)" || { echo "pnr: the layout tool is not installed"; exit 1; }
 	@status=0; for unit in $(UNITS); do \
 	  $(call synth_unit_if_stale,$$unit); \
 	  rm -rf $(LAYOUT_DIR)/$$unit; mkdir -p $(LAYOUT_DIR)/$$unit; \
-	  echo "layout of $$unit"; start=$$(date +%s); \
+	  echo "layout of $$unit"; start=$$(date +%s); skew=$(LAYOUT_CTS_SKEW); \
+	  for entry in $(LAYOUT_CTS_SKEW_UNITS); do [ "$${entry%%:*}" = "$$unit" ] && skew=$${entry#*:}; done; \
 	  $(MAKE) --no-print-directory -C $(LAYOUT_DIR)/$$unit -f $(FLOW_HOME)/Makefile \
 	    DESIGN_CONFIG=$(abspath $(LAYOUT_CONFIG)) UNIT=$$unit \
 	    UNIT_NETLIST=$(abspath $(SYNTH_DIR))/units/$$unit/$$unit.v \

@@ -169,7 +169,9 @@ macros of ``jsd_hbuf``. The values are:
 The reference is the first register clock pin by name. It stands for the
 whole tree only while the tree's skew is small, so a unit whose final tree
 skews more than 50 ps (``LAYOUT_MAX_SKEW`` in the ``Makefile``) fails. The
-tree is built to 40 ps (``LAYOUT_CTS_SKEW``), because routing adds to it.
+tree is built to 40 ps (``LAYOUT_CTS_SKEW``), because routing adds to it,
+and the engine's to 30 ps (``LAYOUT_CTS_SKEW_UNITS``), whose tree came out
+at 55.0 ps when built to 40 ps with the look-ahead in it.
 Without the bound the tree of
 ``jsd_hbuf`` reached its macros between 213 and 518 ps. Synthesis reads the
 same SDC with an ideal clock, where the reference pin changes nothing.
