@@ -100,9 +100,9 @@ First review
        and ``sva_eng`` (corner cases of their small set), the simulation
        assertion ``a_removed_not_returned`` of ``jsd_pen``, and
        ``a_pen_staircase_safe`` and ``a_pen_next_pair``, proved in full at
-       4-QAM (``make formal_pen_qam4``) and to depth 10 at 16-QAM and mixed
-       orders (``make formal_pen_bmc10_qam16``,
-       ``make formal_pen_bmc10_mixed``).
+       4-QAM (``make formal_pen_qam4``), to depth 20 at 16-QAM (``make
+       formal_pen_bmc20_qam16``) and to depth 12 at mixed orders (``make
+       formal_pen_bmc12_mixed``).
    * - R9. The stream build carries at most one 64-bit beat per cycle, 0.25
        vectors per cycle at 4x4 reuse 4, so it can never queue 48 vectors at
        the operating point.

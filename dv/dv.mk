@@ -404,12 +404,12 @@ mutants_equiv:
 # in its sby file, or full proof when unbounded) and its wall time. The rule
 # formal_FILE_TASK runs task TASK of dv/formal/jsd_FILE.sby.
 FORMAL_DIR := $(BUILD_DIR)/formal
-FORMAL_JOBS := pen:qam4 pen:bmc20_qam16 pen:bmc20_mixed llr:bmc12 rob:bmc16 rob:rows_induction disp:bmc18 \
+FORMAL_JOBS := pen:qam4 pen:bmc20_qam16 pen:bmc12_mixed llr:bmc12 rob:bmc16 rob:rows_induction disp:bmc18 \
 	disp:bmc18_two hbuf:bmc15 csr:bmc28 csr:order_induction eng:flow_k12
 # Jobs run only by name: proofs that do not fit the time of CI, and the
 # reach check of the slot proof. The formal notes give their state
 # (Jungfrau-SD formal proofs, section Results).
-FORMAL_OPEN := pen:bmc24_qam4 pen:qam16 pen:mixed llr:qam4 llr:qam16 llr:mixed csr:order csr:status csr:status_given_order \
+FORMAL_OPEN := pen:bmc20_mixed pen:bmc24_qam4 pen:qam16 pen:mixed llr:qam4 llr:qam16 llr:mixed csr:order csr:status csr:status_given_order \
 	hbuf:reach
 FORMAL_RULES := $(addprefix formal_,$(subst :,_,$(FORMAL_JOBS) $(FORMAL_OPEN)))
 
