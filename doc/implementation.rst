@@ -1105,6 +1105,153 @@ registers), while the routed cut in the same form proved. The make target
 proves the synthesized top from the unit's netlist instead, and we have not
 looked further into that run.
 
+Release 1.1
+-----------
+
+Release 1.1 adds the look-ahead to ``jsd_pen`` and the engine, carries the
+``lookahead`` bit from the descriptor through ``jsd_csr``, the mover,
+``jsd_qhy`` and ``jsd_disp`` into the load header, and moves the tie-key
+compare of ``jsd_llr`` into S3 (Jungfrau-SD search engine, section on the
+leaf update). ``jsd_hbuf``, ``jsd_rob`` and ``jsd_qrd`` are unchanged, and
+their release 1.0 layouts and proofs above stand for them. The changed units
+were synthesized, laid out and proved again on the 1.1 RTL with ``make
+pnr-layout`` and ``make pnr-equiv`` (``UNITS=...``, JOBS=3 and 2), in both
+builds. ``make pnr-netlist``, which needs the routed netlist of every unit
+and QR part, was not run on the 1.1 RTL.
+
+Synthesis of each changed unit alone (``make synth-units``, the runs inside
+the layout calls):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Registers
+     - Worst slack (ps)
+   * - ``jsd_eng``
+     - 183,603
+     - 31,245
+     - +48.1
+   * - ``jsd_csr`` (mm, stream)
+     - 9,643, 7,874
+     - 1,756, 1,519
+     - +191.1, +127.9
+   * - ``jsd_dma``
+     - 32,038
+     - 7,511
+     - +143.7
+   * - ``jsd_sif``
+     - 17,931
+     - 4,673
+     - +203.1
+   * - ``jsd_qhy``
+     - 77,774
+     - 19,458
+     - +130.8
+   * - ``jsd_disp`` (mm, stream)
+     - 30,163, 30,595
+     - 8,714, 8,874
+     - -75.3, -185.4
+
+The engine grew by about 15,000 cells (168,641 in release 1.0). Its worst
+paths run from ``s4_ctx_r`` into the enumerator's level state, the state
+write of S4 that now picks among four outcomes. ``jsd_disp`` misses on its
+known path from ``i_rel_tag`` into the admission's backlog (Known issues).
+One engine synthesis made between the look-ahead and the move of the
+tie-key compare reported -208.3 ps from ``s4_ctx_r`` through a 96-bit
+ripple compare of ``jsd_llr`` into ``key_r``, which the move removed.
+
+Layout (``make pnr-layout``), slacks in ps:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells (macros)
+     - Nets routed
+     - WC setup / hold
+     - BC setup / hold
+     - Skew (ps)
+     - Time (s)
+   * - ``jsd_eng``
+     - 199,996 (21)
+     - 208,861 of 208,861
+     - +248.1 / +37.3
+     - +355.9 / +13.7
+     - 33.7
+     - 688
+   * - ``jsd_csr``
+     - 10,287 (1)
+     - 10,895 of 10,895
+     - +250.7 / +48.2
+     - +378.2 / +24.0
+     - 21.5
+     - 81
+   * - ``jsd_csr`` (stream)
+     - 8,481 (1)
+     - 8,834 of 8,834
+     - +241.7 / +45.9
+     - +374.7 / +23.5
+     - 17.8
+     - 101
+   * - ``jsd_dma``
+     - 36,034 (10)
+     - 37,352 of 37,352
+     - +279.5 / +35.2
+     - +385.7 / +18.2
+     - 28.1
+     - 199
+   * - ``jsd_sif`` (stream)
+     - 21,127 (6)
+     - 21,941 of 21,941
+     - +314.6 / +42.1
+     - +402.1 / +12.4
+     - 25.9
+     - 117
+   * - ``jsd_qhy``
+     - 86,854 (8)
+     - 96,288 of 96,288
+     - +622.5 / +22.9
+     - +1169.1 / +8.1
+     - 29.2
+     - 343
+   * - ``jsd_disp``
+     - 34,495 (0)
+     - 36,796 of 36,796
+     - +114.3 / +29.2
+     - +320.1 / +19.1
+     - 16.5
+     - 150
+   * - ``jsd_disp`` (stream)
+     - 35,273 (0)
+     - 37,589 of 37,589
+     - +109.2 / +30.1
+     - +316.5 / +18.7
+     - 15.2
+     - 164
+
+Every layout has no router violation. The engine's first layout, with its
+tree built to 40 ps, met every slack (+233.7 / +28.7 at WC, +346.5 / +13.1
+at BC) but its tree skewed 55.0 ps, over the 50 ps bound, so it failed. The
+second, built to 30 ps, is the one in the table, and the engine's tree
+target is now 30 ps. ``jsd_qhy`` is the same design in both builds and was
+laid out in each with the same result. ``make pnr-equiv`` proved the
+synthesized and routed netlists of every unit in the table equal to the
+RTL (each proof between 8 and 79 s, the engine's ENGINE_PROOF_TIME).
+
+The whole mm build (``make synth SYNTH_THREADS=2`` on the 1.1 RTL) has
+2,945,090 cells and 546,211 registers, with a worst slack of -468.9 ps in
+``g_engine[3]`` from ``s4_ctx_r[0]`` into ``u_pen.level_r``. Every engine
+misses on the enumerator's state write (-19.3 to -468.9 ps), and every
+other unit meets the clock. The stream build (``make synth VARIANT=stream``)
+has 2,926,211 cells and misses by -358.6 ps on the same paths, and
+``u_disp`` by -45.4 ps on its release bound. Neither run relaxed its clock.
+The same path meets by +48.1 ps in the engine's own synthesis and by
++248.1 ps in its layout. The full run's wire model charges the fan-out of
+the context select (32 level entries of about 200 bits each) by the area of
+the whole netlist (section "Synthesis and layout timing").
+
 Not run
 -------
 

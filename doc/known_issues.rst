@@ -8,25 +8,27 @@ the make target that measured it.
 Targets missed
 --------------
 
-* Timing at 360 MHz is not met by the full mm build in synthesis. ``make
-  synth`` on the release RTL reports -160.6 ps at 74 endpoints, in six of
-  the twelve engines and in ``u_dma`` (-54.0 ps from ``job_rd_r`` into the
-  y packer). The engine paths run from the S2 context into the
-  enumerator's rank select (-160.6 ps), from the S4 parent into the clip
-  level of ``jsd_llr``, from the read of the R macros into the child u sums
-  and from the S4 cost into the enumerator's level state. Every unit meets
-  the clock in layout, which is the timing sign-off. The full run's report
-  gives each net a wire that grows with the area of the whole netlist,
-  which costs the engine paths about 150 ps against the unit run
-  (Jungfrau-SD implementation, section Synthesis and layout timing), and
-  runs of nearly the same logic differ by about 120 ps. The R RAM wrapper
-  no longer keeps a read row register with one macro row, and the child u
-  now misses by at most 91.8 ps (146.6 ps before). The next change is to
-  finish the child u in S3, which must be written into the engine notes
-  and reviewed first.
+* Timing at 360 MHz is not met by the full builds in synthesis. ``make
+  synth`` on the 1.1 RTL reports -468.9 ps in the mm build and ``make synth
+  VARIANT=stream`` -358.6 ps, in every engine, on the path from the S4
+  context (``s4_ctx_r``) through the enumerator's state write into
+  ``u_pen.level_r`` and ``u_pen.left_r``. With the look-ahead the state
+  write picks among four outcomes of the level read at the S4 context. The
+  same path meets by +48.1 ps in the engine's own synthesis and by
+  +248.1 ps in its layout, which is the timing sign-off. The full run's
+  report gives each net a wire that grows with the area of the whole
+  netlist, which costs the engine's wide context selects several hundred
+  picoseconds against the unit run (Jungfrau-SD implementation, sections
+  Synthesis and layout timing, and Release 1.1). Release 1.0 missed by
+  -160.6 ps (mm) and -91.3 ps (stream) on other engine paths. The next
+  change is to write the level state from the outcome registered in S3
+  with one select in S4, which must be written into the engine notes and
+  reviewed first, and which changes the timing that the enumerator's
+  proofs assume.
 * ``jsd_disp`` misses the clock alone in synthesis (``make synth-units
-  UNIT=jsd_disp``, as run by ``make pnr``): -33.6 ps in the mm build and
-  -213.7 ps in the stream build, at 2 and 5 endpoints, on the path from the
+  UNIT=jsd_disp``, as run by ``make pnr``): -75.3 ps in the mm build and
+  -185.4 ps in the stream build on the 1.1 RTL (-33.6 ps and -213.7 ps on
+  the release 1.0 RTL, at 2 and 5 endpoints), on the path from the
   ``i_rel_tag`` input through the 64-entry cost lookup of the admission
   into ``u_adm.backlog_r``. The mm miss was already there before this
   release (-31.2 ps on the same path). The stream miss grew with the wider backlog that
@@ -52,6 +54,9 @@ Targets missed
   most 0.25 vectors per cycle reach the engines, and the input is now taken
   in every cycle of the window with no stall (a 64-entry y queue in
   ``jsd_sif_in``, 32 before). The mm build reaches the target (94.6%).
+  With the look-ahead on, the stream build measures 70.7% (``make test
+  VARIANT=stream TESTS=stream_lookahead_util_4x4_16``, listed as known) and
+  the mm build 96.5%.
 * ``top_rate_r1_2x2`` and ``top_rate_r1_2x2_steady`` (both listed as
   known) measure 0.176 vectors per cycle at 2x2 4-QAM reuse 1 against the
   pass mark of 95% of the QR's nominal rate of one matrix per nt + nr
@@ -60,6 +65,16 @@ Targets missed
 
 Layout
 ------
+
+* On the 1.1 RTL only the changed units were laid out and proved again
+  (``jsd_eng``, ``jsd_csr``, ``jsd_dma``, ``jsd_sif``, ``jsd_qhy`` and
+  ``jsd_disp``, both builds). ``make pnr-netlist``, the top-level test and
+  reset check of the routed netlist of the whole top, needs every unit and
+  QR part laid out in one call and was not run on the 1.1 RTL. Its last
+  pass was on the release 1.0 RTL.
+* The engine's clock tree came out at 55.0 ps when built to 40 ps once the
+  look-ahead was added, over the 50 ps bound, and is now built to 30 ps
+  (33.7 ps in its layout).
 
 * The hold slack at BC is small in several layouts of the release calls:
   0.9 ps in ``jsd_hbuf``, 2.0 to 5.0 ps in QR steps 0 to 2 with the larger
@@ -80,6 +95,15 @@ Layout
 
 Proofs
 ------
+
+* With the look-ahead the enumerator proofs grew much slower.
+  ``formal_pen_qam4`` (full proof, in CI) takes about 31 minutes of CPU
+  (62 s before) and ``formal_pen_bmc20_qam16`` about 21 minutes.
+  ``formal_pen_bmc20_mixed`` did not finish (18 of 20 steps in 2,376 s,
+  about 10 minutes per step) and is run only by name, so CI checks mixed
+  orders to depth 12 (``formal_pen_bmc12_mixed``), which holds at most two
+  visits of one context. ``make formal`` no longer fits the half hour that
+  CI aims at.
 
 * The engine progress proof (``make formal_eng_flow_k12``, in ``make
   formal``) is a full proof by k-induction, but only at Nt up to 2 (one load
@@ -106,7 +130,7 @@ Proofs
 Mutants
 -------
 
-``make mutants`` (in CI) kills 24 of the 31 mutants of the mutant table
+``make mutants`` (in CI) kills 31 of the 38 mutants of the mutant table
 ("Mutants", in ``dv/mutants``), which are deliberate test bugs applied to
 copies. M07, M08, M10, M12, M18 and M29 are proved equivalent at their
 unit's ports by ``make mutants_equiv``, which passes as a whole, and one
@@ -127,9 +151,27 @@ unit's ports by ``make mutants_equiv``, which passes as a whole, and one
   seen under legal inputs.
 * M15, M20, M22 and M27 left the table because their lines are gone
   (Mutants, section Retired rows), and M32 to M34 were drawn later.
+* M36 to M42 were picked, not drawn, on lines of the look-ahead (the cut
+  of the next diagonal, the cut reset at entry, the end of the probe
+  phases, the cut in the state write, the probe compare and the probe's
+  residual base) and on the leaf decision with the early tie-key compare.
+  ``unit_eng`` kills each of them.
 
 Weaknesses
 ----------
+
+* At a budget of 32 the look-ahead spends the budget on other pairs, so
+  its LLRs differ from those of the plain search. On the model's figure
+  run (``make lookahead-figures``) the share of unclipped LLRs within
+  1 LSB of the floating-point reference at budget 32 fell from 46.04% to
+  45.69% at 4x4 16-QAM (by at most 0.53 points at any SNR) and rose from
+  62.97% to 63.05% at 3x3 64-QAM. The 99% target is set at an unbounded
+  budget, where the look-ahead changes no result.
+* ``jsd_llr`` compares the tie keys in S3 on the key that S4 would read,
+  which holds because a context issues every fourth cycle with no stall
+  and a context start never meets a visit in flight
+  (``a_key_less_current`` checks it in simulation). A stall or a hold of
+  the issue rotation would need this looked at again.
 
 * Verilator 5.052 evaluates a ``disable iff`` with the value of its
   condition before the clock edge, where the standard takes its value after
