@@ -522,8 +522,13 @@ result and the PAIRS count with the model.
 Synthesis
 ---------
 
-Every figure in this section is of the engine without the look-ahead probe.
-The engine with the probe has not been synthesized.
+The figures below this paragraph are of the engine without the look-ahead
+probe. With the probe, and with the tie-key compare in S3, the engine alone
+(``make synth-units UNIT=jsd_eng``) has 183,603 cells and 31,245 registers
+and meets the clock by +48.1 ps, on the S4 state write of the enumerator
+(``s4_ctx_r`` into ``u_pen.level_r``). Its layout meets by +248.1 ps at WC
+(Jungfrau-SD implementation, section Release 1.1). In the full build the
+same path misses (Known issues).
 
 Each engine figure below was measured at the slow corner with the project
 SDC, with the synthesis settings that read the ASAP7 technology, cell and
@@ -830,6 +835,6 @@ unchanged path) and say little about the engine, where these ports are
 registers or short paths. Its paths into the level state from the outcome
 index (``i_upd_ctx``, ``i_upd_level``) end at -414.5 ps against -189.9 ps.
 In the engine that index is a register of S4 and the late inputs are the
-two compares, whose paths the run alone does not single out. The engine has
-not been synthesized with the look-ahead, so the effect on its S4 paths is
-not measured.
+two compares, whose paths the run alone does not single out. In the
+engine's own synthesis with the look-ahead the worst path is that state
+write, at +48.1 ps (section Synthesis).

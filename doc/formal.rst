@@ -364,7 +364,8 @@ job (``make formal_<job>``)               unit          engine    depth    resul
 ========================================  ============  ========  =======  ============  ========
 ``pen_qam4``                              ``jsd_pen``   pdr       full     pass          1,878 s
 ``pen_bmc20_qam16``                       ``jsd_pen``   bmc3      20       pass          1,286 s
-``pen_bmc20_mixed``                       ``jsd_pen``   bmc3      20       not finished
+``pen_bmc12_mixed``                       ``jsd_pen``   bmc3      12       see below
+``pen_bmc20_mixed`` (not in CI)           ``jsd_pen``   bmc3      20       not finished
 ``llr_bmc12``                             ``jsd_llr``   bmc3      12       pass          72 s
 ``rob_bmc16``                             ``jsd_rob``   bmc3      16       pass          about 4 min
 ``rob_rows_induction``                    ``jsd_rob``   smtbmc    full     pass          see below
@@ -471,7 +472,7 @@ The full proofs ``pen_qam16`` and ``pen_mixed`` were run in this tree but
 did not finish within the hour of their sby limit under the load above
 (``pen_qam16`` had used about 7 minutes of CPU at frame 21 of ``abc pdr``).
 They no longer fit the time of CI, so CI runs them as the bounded
-``pen_bmc20_qam16`` and ``pen_bmc20_mixed`` instead, and they stay runnable
+``pen_bmc20_qam16`` and ``pen_bmc12_mixed`` instead, and they stay runnable
 by name. Neither has been run on the enumerator with the look-ahead.
 
 Engine progress
@@ -620,8 +621,8 @@ test          testbench                    checkers
 The rule ``sva_eng_lookahead`` runs the same checkers as ``sva_eng`` in the
 engine unit testbench on the model's vectors (322 at seed 1, every other
 one with ``lookahead`` set), which is where the probe and cut properties
-of ``jsd_pen_check`` are exercised in simulation. It is not in a test list
-yet and runs by name (``make sva_eng_lookahead SEED=1``). It passed in the
+of ``jsd_pen_check`` are exercised in simulation. It is in the mm test
+list (``make test TESTS=sva_eng_lookahead``). It passed in the
 default simulator on the look-ahead enumerator and engine, and so did
 ``sva_eng``.
 
@@ -713,8 +714,9 @@ Open points
 -----------
 
 * ``pen_bmc20_mixed`` has not completed a run on the enumerator with the
-  look-ahead (see Results).
-* ``sva_eng_lookahead`` runs by name and is in no test list yet.
+  look-ahead (see Results). It runs by name only, and CI checks mixed
+  orders to depth 12 (``pen_bmc12_mixed``), which holds at most two visits
+  of one context.
 * No unbounded proof covers the slot ownership of ``jsd_hbuf``.
 * The engine progress proof holds at one load beat and one result beat
   (Nt up to 2). Longer vectors and the queue of six-beat results are
