@@ -66,6 +66,7 @@ def vparams(p):
         (p["llr_shift"], 6),
         (p["unbounded"], 1),
         (p["budget"], 11),
+        (p["lookahead"], 1),
     ]
 
 
@@ -114,6 +115,7 @@ def main():
             "llr_shift": pick(rng, [0, 63], 0, 24),
             "unbounded": 0,
             "budget": rng.randint(nt, 1024),
+            "lookahead": nt & 1,  # passed through untouched
         }
         per_sc = rng.random() < 0.7
         job_sigma = pick(rng, [0, 1, 65535], 0, 65535)
