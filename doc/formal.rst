@@ -364,7 +364,7 @@ job (``make formal_<job>``)               unit          engine    depth    resul
 ========================================  ============  ========  =======  ============  ========
 ``pen_qam4``                              ``jsd_pen``   pdr       full     pass          1,878 s
 ``pen_bmc20_qam16``                       ``jsd_pen``   bmc3      20       pass          1,286 s
-``pen_bmc12_mixed``                       ``jsd_pen``   bmc3      12       see below
+``pen_bmc12_mixed``                       ``jsd_pen``   bmc3      12       pass          see below
 ``pen_bmc20_mixed`` (not in CI)           ``jsd_pen``   bmc3      20       not finished
 ``llr_bmc12``                             ``jsd_llr``   bmc3      12       pass          72 s
 ``rob_bmc16``                             ``jsd_rob``   bmc3      16       pass          about 4 min
@@ -396,7 +396,9 @@ passed in 2,248 s. It holds five visits of one context, four of them with a
 probe. ``pen_bmc20_mixed`` had not finished when these notes were written:
 its bounded check had passed 18 of its 20 steps after 2,376 s, with each
 step taking about 10 minutes, so its result on the look-ahead enumerator is
-open and counts as a failure until a run passes. ``pen_qam4`` is now the
+open and counts as a failure until a run passes. CI runs mixed orders as
+``pen_bmc12_mixed`` instead, which passed in 553 s of wall time on the
+look-ahead enumerator while the machine ran the CI checks and two layouts. ``pen_qam4`` is now the
 longest job of ``make formal`` at about 31 minutes of CPU, within its sby
 limit of an hour. Its proof before the look-ahead, with the outcome applied
 in the cycle of the selection, took 62 s.
