@@ -1238,7 +1238,7 @@ second, built to 30 ps, is the one in the table, and the engine's tree
 target is now 30 ps. ``jsd_qhy`` is the same design in both builds and was
 laid out in each with the same result. ``make pnr-equiv`` proved the
 synthesized and routed netlists of every unit in the table equal to the
-RTL (each proof between 8 and 79 s, the engine's ENGINE_PROOF_TIME).
+RTL (the engine's in 249 and 290 s, every other in 8 to 79 s).
 
 The whole mm build (``make synth SYNTH_THREADS=2`` on the 1.1 RTL) has
 2,945,090 cells and 546,211 registers, with a worst slack of -468.9 ps in
