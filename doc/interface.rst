@@ -272,8 +272,9 @@ Performance counters
 The counters count while ``PERF_CTRL.EN`` is set and are cleared by writing
 ``CLEAR``. ``CYCLES`` counts clock cycles. ``BUSY`` adds, every cycle, the
 number of engines whose issue slot in that cycle belongs to a context that
-holds a vector under search. ``PAIRS`` counts visited node pairs (a look-ahead probe is not a visit), and
-``VECTORS`` counts released vectors. Engine utilization over a window is
+holds a vector under search. ``PAIRS`` counts visited node pairs (a
+look-ahead probe is not a visit), and ``VECTORS`` counts released vectors.
+Engine utilization over a window is
 ``BUSY / (CYCLES x NUM_ENGINES)``. Reading a ``_LO`` half captures the
 matching ``_HI`` half, so a ``_LO`` then ``_HI`` read pair is consistent.
 
