@@ -650,8 +650,9 @@ merged one these passed: ``top_lookahead_random`` with seeds 110 to 113,
 132 the generator refused ``top_lookahead_3x3_64``, because no vector of
 those draws had its ML path through a cut of an earlier entry.
 
-The look-ahead bins of ``cg_job`` have not been through a coverage run, and
-the look-ahead tests have not run in Verilator.
+The look-ahead tests ran in Verilator in the ``make coverage`` of the 1.1
+RTL, where every one passed and every look-ahead bin of ``cg_job`` was hit
+(section Both builds below).
 
 On the RTL before the look-ahead, which accepted descriptors with bit 11 of
 word 0 set, ``top_lookahead_alternate`` failed on 9 output bytes of each
@@ -1248,6 +1249,14 @@ machine or on 2 cores.
 
 Both builds
 ^^^^^^^^^^^
+
+On the 1.1 RTL, ``make coverage`` run by ``.ci/run`` on a clean clone ran
+309 tests: 304 passed, and the five that failed are known (the four rate
+tests of the mm list and ``stream_result_bus_hold_end_run_long``). It
+measured 2816 of 2832 lines (99.4%) and 1416 of 1428 branches (99.2%) and
+hit all 126 covergroup bins, the look-ahead bins included. ``jsd_pen`` is
+the lowest unit, at 197 of 204 lines and 72 of 74 branches. Its 73 builds
+took 3,874 s together. The paragraphs below are of earlier runs.
 
 ``make coverage`` on the final tree, run by ``.ci/run`` on a clean clone
 on 8 cores, ran 275 tests: 271 passed, and the four that failed, all known,
