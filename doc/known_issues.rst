@@ -103,7 +103,9 @@ Proofs
   about 10 minutes per step) and is run only by name, so CI checks mixed
   orders to depth 12 (``formal_pen_bmc12_mixed``), which holds at most two
   visits of one context. ``make formal`` no longer fits the half hour that
-  CI aims at.
+  CI aims at, and ``.ci/run`` on a clean clone of the 1.1 tree took 77
+  minutes (4,646 s, the formal step about 26 minutes of it), against the
+  30-minute aim.
 
 * The engine progress proof (``make formal_eng_flow_k12``, in ``make
   formal``) is a full proof by k-induction, but only at Nt up to 2 (one load
