@@ -74,6 +74,8 @@ from dump_eng import (Case, channel_case, check_case, check_lookahead, corner_ca
 from jsd_exhaustive import MAX_POINTS  # noqa: E402
 from jsd_model import METRIC_MAX, QAM_BITS, search, symbol_index  # noqa: E402
 from jsd_stimulus import channel_amplitude, random_channel  # noqa: E402
+from lookahead_cases import AXIS_PROBES, cuts_of, outside  # noqa: E402
+from lookahead_cases import entries as level_entries  # noqa: E402
 
 CASE_DIR = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "tests", "cases", "eng")
 
@@ -457,22 +459,9 @@ def probe_bins(case, result):
     return bins
 
 
-def entry_numbers(trace, nt):
-    # entry of its level that each visit belongs to, numbered in search order
-    current = {nt: 0}
-    count = 1
-    numbers = []
-    for visit in trace:
-        numbers.append(current[visit.level])
-        if visit.outcome == "descend":
-            current[visit.level - 1] = count
-            count += 1
-    return numbers
-
-
 def entry_visits(trace, nt):
     visits = {}
-    for number, entry in enumerate(entry_numbers(trace, nt)):
+    for number, entry in enumerate(level_entries(trace, nt)[1]):
         visits.setdefault(entry, []).append(number)
     return visits
 
@@ -502,25 +491,12 @@ def l1_event(case, result):
     return False
 
 
-def entry_cuts(trace, numbers, count):
-    cuts = {"D": count, "I": count, "Q": count}
-    for number in numbers:
-        visit = trace[number]
-        if visit.probe is not None and visit.probe_over:
-            cuts[visit.probe_phase] = min(cuts[visit.probe_phase], max(visit.probe))
-    return cuts
-
-
-def inside_cuts(cuts, rank_i, rank_q):
-    return rank_i < cuts["I"] and rank_q < cuts["Q"] and (rank_i < cuts["D"] or rank_q < cuts["D"])
-
-
 def l2_event(case, result):
     # the pairs of the final ML path, each against the cuts of the earlier
     # entries of its level
     trace = result.trace
     nt = len(case.ybar)
-    entries = entry_numbers(trace, nt)
+    entries = level_entries(trace, nt)[1]
     by_entry = entry_visits(trace, nt)
     path = {}
     for number, visit in enumerate(trace):
@@ -535,14 +511,10 @@ def l2_event(case, result):
             count = 1 << (QAM_BITS[case.codes[k - 1]] // 2)
             earlier = sorted(set(entries[m] for m in range(path[k]) if trace[m].level == k))
             if (len(earlier) >= 2 and earlier[-1] == entries[path[k]]
-                    and not inside_cuts(entry_cuts(trace, by_entry[earlier[0]], count),
-                                        pair.rank_i, pair.rank_q)):
+                    and outside(cuts_of([trace[m] for m in by_entry[earlier[0]]], count),
+                                pair.rank_i, pair.rank_q)):
                 return True
     return False
-
-
-L3_PROBES = [((4, 4), True), ((2, 2), True), ((1, 1), False), ((4, 0), False), ((6, 0), False),
-             ((7, 0), False)]
 
 
 def l3_event(case, result):
@@ -550,8 +522,8 @@ def l3_event(case, result):
     for numbers in entry_visits(trace, len(case.ybar)).values():
         probes = [(trace[number].probe, trace[number].probe_over) for number in numbers
                   if trace[number].probe is not None]
-        if (case.codes[trace[numbers[0]].level - 1] == 3 and len(probes) > len(L3_PROBES)
-                and probes[:len(L3_PROBES)] == L3_PROBES and probes[len(L3_PROBES)][0] == (0, 4)):
+        if (case.codes[trace[numbers[0]].level - 1] == 3 and len(probes) > len(AXIS_PROBES)
+                and probes[:len(AXIS_PROBES)] == AXIS_PROBES and probes[len(AXIS_PROBES)][0] == (0, 4)):
             return True
     return False
 
