@@ -112,6 +112,8 @@ module jsd_qrd_layer
   logic [LANES-1:0] active_in;
   logic [LATENCY*LANES-1:0] overflow;
   logic [LATENCY*LANES-1:0] pivot_pair_set;  // read by an assertion
+  logic [LANES-1:0] stage_up[LATENCY];  // pivot's direction for the next stage
+  logic [LANES-1:0] stage_sets[LATENCY];  // a pivot sets the directions here
 
   // An inactive row holds zeros, and zeros rotate to zeros, so only a tree
   // lane with one active row needs to be held.
@@ -197,6 +199,8 @@ module jsd_qrd_layer
       end
       assign overflow[s*LANES+:LANES] = '0;
       assign pivot_pair_set[s*LANES+:LANES] = '0;
+      assign stage_up[s] = '0;
+      assign stage_sets[s] = '0;
 
     end else if (s < G1) begin : g_iter
       // ITERATIONS
@@ -204,7 +208,13 @@ module jsd_qrd_layer
       // so that each direction net drives one add. Pair 0 of the pivot takes
       // its directions from its own signs. Pair 1 always takes the stored
       // ones, since on the pivot it holds zeros.
+      // Past the first stage, iteration 0 is stored one stage early, from the
+      // pivot's sign at the output of the stage before, and the pivot reads it
+      // from the register as well. Its live sign and choice ahead of the carry
+      // chain missed the clock at iteration 17.
       localparam int SHIFT = (s - PRE_STAGES) * ITERS_PER_STAGE;
+      localparam bit EARLY = s > PRE_STAGES;
+      localparam int PREV = EARLY ? s - 1 : s;
       (* keep *) logic [LANES-1:0][PAIRS-1:0][1:0][ITERS_PER_STAGE-1:0] dir_r;
       lane_t [LANES-1:0] lane_out;
       logic unused_pivot;
@@ -227,8 +237,13 @@ module jsd_qrd_layer
           for (int i = 0; i < ITERS_PER_STAGE; i++) begin
             up_live[i] = !lane_step[i][0].b[WORK_W-1];
             for (int p = 0; p < PAIRS; p++) begin
-              up_a = p == 0 && lane_pivot[l] ? up_live[i] : dir_r[l][p][0][i];
-              up_b = p == 0 && lane_pivot[l] ? up_live[i] : dir_r[l][p][1][i];
+              if (p == 0 && lane_pivot[l] && !(EARLY && i == 0)) begin
+                up_a = up_live[i];
+                up_b = up_live[i];
+              end else begin
+                up_a = dir_r[l][p][0][i];
+                up_b = dir_r[l][p][1][i];
+              end
               wide = iterate(lane_step[i][p], up_a, up_b, SHIFT + i);
               ok[p][i] = fits(wide[2*WIDE_W-1-:WIDE_W]) && fits(wide[WIDE_W-1:0]);
               lane_step[i+1][p].a = wide[WIDE_W+WORK_W-1-:WORK_W];
@@ -237,15 +252,26 @@ module jsd_qrd_layer
           end
         end
 
-        assign lane_out[l] = lane_step[ITERS_PER_STAGE];
+        assign lane_out[l]      = lane_step[ITERS_PER_STAGE];
+        assign stage_up[s][l]   = !lane_out[l][0].b[WORK_W-1];
+        assign stage_sets[s][l] = valid_in && lane_pivot[l] && lane_on[l];
 
         always_ff @(posedge i_clk) begin
           if (!i_rst_n) begin
             dir_r[l] <= '0;
-          end else if (valid_in && lane_pivot[l] && lane_on[l]) begin
+          end else begin
             for (int p = 0; p < PAIRS; p++) begin
-              dir_r[l][p][0] <= up_live;
-              dir_r[l][p][1] <= up_live;
+              for (int i = 0; i < ITERS_PER_STAGE; i++) begin
+                if (EARLY && i == 0) begin
+                  if (stage_sets[PREV][l]) begin
+                    dir_r[l][p][0][i] <= stage_up[PREV][l];
+                    dir_r[l][p][1][i] <= stage_up[PREV][l];
+                  end
+                end else if (stage_sets[s][l]) begin
+                  dir_r[l][p][0][i] <= up_live[i];
+                  dir_r[l][p][1][i] <= up_live[i];
+                end
+              end
             end
           end
         end
@@ -279,6 +305,8 @@ module jsd_qrd_layer
       assign col_nxt = col_in;
       assign overflow[s*LANES+:LANES] = '0;
       assign pivot_pair_set[s*LANES+:LANES] = '0;
+      assign stage_up[s] = '0;
+      assign stage_sets[s] = '0;
 
       always_ff @(posedge i_clk) begin
         for (int r = 0; r < ROWS; r++) begin
@@ -315,6 +343,8 @@ module jsd_qrd_layer
       end
       assign overflow[s*LANES+:LANES] = '0;
       assign pivot_pair_set[s*LANES+:LANES] = '0;
+      assign stage_up[s] = '0;
+      assign stage_sets[s] = '0;
     end
 
     always_ff @(posedge i_clk) begin
