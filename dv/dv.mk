@@ -98,6 +98,11 @@ $(call unit_test,unit_disp_killed_wrap,disp,SCENARIO=4)
 $(call unit_test,unit_disp_stream_hold,disp,SCENARIO=5 OUT_BYTES=8)
 $(call unit_test,unit_disp_end_run,disp,SCENARIO=6 OUT_BYTES=8)
 
+# A run of bad jobs still waiting behind a held output when the budget-1
+# vector after it is dispatched, for the stream and the mm output
+$(call unit_test,unit_disp_end_hold,disp,SCENARIO=7 OUT_BYTES=8 END_RUN=60)
+$(call unit_test,unit_disp_end_hold_mm,disp,SCENARIO=7 END_RUN=60)
+
 # The dispatcher's load and drain allowance against one engine whose four
 # contexts end in consecutive cycles with six-beat results
 $(call sim_test_rule,unit_disp_drain,jsd_disp_drain_tb,,$$(call dv_unit_sources,disp) \

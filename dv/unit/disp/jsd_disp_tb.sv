@@ -8,8 +8,11 @@
 // the first 128 cycles of 40 periods of 256. 6 runs the same output and
 // vectors with END_RUN bad jobs after each live job, so that the end markers
 // of a whole run wait in the reorder buffer ahead of the next job's first
-// vector. With OUT_BYTES under a chunk the output is the stream data mover's
-// chunk queue in front of a narrower port.
+// vector. 7 holds the output from the last release of a live job until a
+// run of END_RUN bad jobs has been allocated and the budget-1 vector after
+// it waits at the head, so that the run is still there when that vector is
+// dispatched. With OUT_BYTES under a chunk the output is the stream data
+// mover's chunk queue in front of a narrower port.
 module jsd_disp_tb
   import jsd_pkg::*;
 #(
@@ -124,6 +127,8 @@ module jsd_disp_tb
     bit        ready;
     bit        granted;
     bit        after_run;  // first vector behind a run of end markers
+    bit        hold_from;  // its release starts the output hold
+    bit        hold_until;  // the hold ends once it waits at the head
   endclass
   /* verilator lint_on DECLFILENAME */
   /* verilator lint_on UNUSEDSIGNAL */
@@ -429,10 +434,45 @@ module jsd_disp_tb
   slice_e slice_skid = SLICE_NONE;
   int held_late = 0;  // vectors late with a held cycle in their window
 
+  // HELD OUTPUT OF SCENARIO 7
+  // Requests from the posedge processes are applied at the negedge, and the
+  // hold of every cycle is logged for the window check at release.
+  bit hold_on = 1'b0;
+  bit hold_start_req = 1'b0;
+  bit hold_stop_req = 1'b0;
+  bit hold_log[int];
+  int holds_done = 0;
+  int run_waiting_min = 1000000;  // end markers still unreleased when a hold ends
+
+  initial
+    forever
+      @(negedge clk) begin
+        if (hold_start_req) hold_on = 1'b1;
+        if (hold_stop_req) hold_on = 1'b0;
+        hold_start_req = 1'b0;
+        hold_stop_req  = 1'b0;
+        if (SCENARIO == 7) hold_log[cyc] = hold_on;
+      end
+
   function automatic bit held(int c);
+    if (SCENARIO == 7) return hold_log.exists(c) && hold_log[c];
     return (SCENARIO == 5 || SCENARIO == 6) && c >= HOLD_START && c < HOLD_START + HOLD_PERIOD * HOLD_COUNT
         && (c - HOLD_START) % HOLD_PERIOD < HOLD_LENGTH;
   endfunction
+
+  initial
+    forever
+      @(posedge clk) begin
+        if (SCENARIO == 7 && rst_n && hold_on && !hold_stop_req && dut.head_waiting
+            && by_tag[dut.head_tag_r] != null && by_tag[dut.head_tag_r].hold_until) begin
+          automatic int waiting = 0;
+          foreach (rob_q[i]) if (rob_q[i].vr.eoj) waiting++;
+          foreach (mover_q[i]) if (mover_q[i]) waiting++;
+          if (waiting < run_waiting_min) run_waiting_min = waiting;
+          holds_done++;
+          hold_stop_req = 1'b1;
+        end
+      end
 
   function automatic bit window_held(int first, int last);
     for (int c = first; c <= last; c++) begin
@@ -497,6 +537,7 @@ module jsd_disp_tb
               end
               if (head_sent >= rob_q[0].chunks) begin
                 automatic vec_c v = rob_q.pop_front();
+                if (v.hold_from) hold_start_req = 1'b1;
                 // the reorder buffer gives no release pulse for end markers
                 rel_valid <= !v.vr.eoj;
                 rel_tag   <= ROB_W'(v.tag);
@@ -714,6 +755,24 @@ module jsd_disp_tb
           end
         end
       end
+      7: begin
+        // a live job at budget 8, a run of bad jobs and a 1x1 vector at budget 1
+        for (int k = 0; k < 3; k++) begin
+          automatic int job = (first_job + k * (END_RUN + 2)) % RING_DEPTH;
+          automatic int first;
+          add_job(job, 8, 6, 1'b0, 1'b0, 8, 16, 16, 1'b0);
+          // The hold starts with the last vector's chunks still to come, so
+          // that the data mover's queue holds data chunks of two vectors.
+          source_q[$-2].hold_from = 1'b1;
+          for (int b = 1; b <= END_RUN; b++) begin
+            add_job((job + b) % RING_DEPTH, 8, 6, 1'b0, 1'b0, 8, 1, 1, 1'b1);
+          end
+          first = source_q.size();
+          add_job((job + END_RUN + 1) % RING_DEPTH, 1, 6, 1'b0, 1'b0, 1, 4, 1, 1'b0);
+          source_q[first].after_run  = 1'b1;
+          source_q[first].hold_until = 1'b1;
+        end
+      end
       default: begin
         for (int job = first_job; job < first_job + JOBS; job++) begin
           automatic int nt = $urandom_range(1, NT_MAX);
@@ -822,6 +881,15 @@ module jsd_disp_tb
       $display("%0d vectors checked behind a run of %0d end markers, worst margin %0d", run_checked,
                END_RUN, run_margin);
       if (run_checked < 5) fail("fewer than 5 vectors checked behind a run of end markers");
+    end
+    if (SCENARIO == 7) begin
+      $display("%0d holds, at least %0d end markers waiting at the end of each", holds_done,
+               run_waiting_min);
+      $display("%0d vectors checked behind a run of %0d end markers, worst margin %0d", run_checked,
+               END_RUN, run_margin);
+      if (holds_done != 3) fail("the output hold did not end behind every run");
+      if (run_waiting_min < 25) fail("fewer than 25 end markers waited when a hold ended");
+      if (run_checked != 3) fail("a vector behind a run had a held cycle in its window");
     end
     if (trace_q.size() != 0 || alloc_q.size() != 0) fail("trace or allocation missing");
     if (beats_checked == 0) fail("no load beat checked");
