@@ -149,6 +149,32 @@ that job is waiting, and passes it on in the cycle after the error has
 left. Retirements still leave in ring order, at most one per cycle, and
 two cycles after the write engine has taken the last response.
 
+Release report
+~~~~~~~~~~~~~~
+
+``jsd_rob_out`` reports every entry that leaves, so that the admission of
+``jsd_disp`` can follow what is still waiting at the output. Both pulses
+are registered and come in the cycle after the item has left the output
+register (the data mover took the last chunk, or the item had no chunk).
+The output register passes one item per cycle, so the two are never high
+together.
+
+=================== ========= =========================================
+port                width     meaning
+=================== ========= =========================================
+``o_rel_valid``     1         a vector or killed entry has left
+``o_rel_tag``       ``ROB_W`` its tag
+``o_rel_end_valid`` 1         an end marker has left (new)
+=================== ========= =========================================
+
+An end marker leaves with its end chunk, and ``o_rel_end_valid`` is the
+only trace of it, since it has no tag that the admission looks up.
+``o_rel_valid`` keeps its meaning, so the release trace of ``jsd_top`` and
+its count of unreleased vectors do not change. The entry is freed for
+allocation one cycle before its report (``o_free_valid`` at the output
+register), and ``jsd_rob`` can hand the tag out again in the cycle of the
+report.
+
 Read landing buffer
 -------------------
 
@@ -357,30 +383,134 @@ The release time is what an entry costs at the output:
   build), and at least two cycles per soft result beat for the reorder
   buffer's row port;
 * one cycle for a killed entry;
-* in the stream build, 8/3 cycle for an end marker, because the end chunk
-  takes a place in the data mover's chunk queue like a data chunk. The mm
-  write engine takes an end chunk without a write beat, and it is not
-  charged there.
+* one chunk for an end marker in both builds (``COST_END`` equal to
+  ``COST_CHUNK``), 4/3 cycle in the mm build and 8/3 in the stream build.
 
-End markers take a reorder-buffer entry, but the reorder buffer reports no
-release for them, so the admission does not count them as entries. In the
-stream build an end marker moves the bound when it is allocated. In the
-backlog its cost is carried by the entry allocated after it, which is
-released after it. Every marker of a run is carried this way, up to 63,
-which is the most that can wait in the reorder buffer ahead of one record.
+An end chunk costs what a data chunk costs on each output path:
 
-Because a run gives no release, it can still be waiting when no entry is
-ahead of the head. While the head, or the youngest entry, has markers
-right ahead of it, the bound therefore keeps running instead of restarting
-from zero. With no entry ahead the backlog test is dropped in the stream
-build, since no release can bring it down any more, and a run whose charge
-exceeds the head's deadline would otherwise hold the head for ever. The
-bound, which charges every marker, then decides alone. It falls during an
-output hold, so a run that long is not covered after one.
+* The mm write engine takes at most one chunk per cycle from its input
+  slice, and only with room in both the write-data queue and the
+  write-address queue. An end chunk takes that cycle and one place in the
+  write-address queue, and it pushes at most one write beat (the job's
+  partial last beat). At three write beats in four cycles it holds back the
+  chunks behind it by at most 4/3 cycle, like a data chunk.
+* The stream data mover takes an end chunk into its 16-place chunk queue
+  like a data chunk. After a stall the queue is full of data chunks, and a
+  place frees only when a data chunk enters the byte buffer, once per two
+  port beats, or 8/3 cycle. The end chunk itself leaves the queue in about
+  a cycle once the buffer is empty, so the charge is an upper bound.
+
+End markers are admission items like any other entry. Each one is counted
+in ``entries_r`` and adds its charge to the backlog and to the bound when it
+is allocated, and the reorder buffer's ``o_rel_end_valid`` takes it out of
+both counts. The charge is a constant, so the release of a marker needs no
+lookup. A run of end markers therefore keeps the backlog up for exactly as
+long as it waits at the output, and the bound restarts from zero only when
+no entry and no marker is ahead of the head. The backlog test always
+applies, because every item in it reports its release. A run whose charge
+exceeds the head's deadline holds the head until enough of it has left.
 
 An entry of a killed job is allocated without the check, because it
 produces no output, so it can leave after its own bound. A vector behind an
 unreleased unbounded one waits for its release.
+
+Admission pipeline
+~~~~~~~~~~~~~~~~~~
+
+The release time of an entry is worked out in ``jsd_disp_intake`` when its
+record is pushed into the waiting queue (``cost3_of``), and it is stored in
+the record. The record's backlog charge is that release time, since a
+marker is charged as an item of its own, so the queue output feeds the
+allocation flops (``alloc_cost3_r``, ``alloc_out3_r``) with no arithmetic.
+The count of markers ahead of a record (``ends``) and the add at the queue
+output are removed, and ``CHARGE_W`` becomes ``COST_W``.
+
+``jsd_disp_adm`` keeps the charge and the unbounded flag of every tag in a
+64-entry table (``cost3_r``, ``unbounded_r``). A release is applied one
+cycle after its report, so the table is read from a register and not from
+``i_rel_tag``. The table write of an allocation is delayed by one cycle for
+the same reason: the reorder buffer can reuse the tag of an entry in the
+cycle its release is reported, and the delayed read must still see the old
+entry. The first report of a tag comes well after its delayed write,
+because an entry passes the read stage and the output register of
+``jsd_rob_out`` before it leaves. The grant's write of ``unbounded_r``
+comes after the delayed clear in the same cycle and wins, because a vector
+can be granted in the cycle after its allocation. A release report is
+either pulse of the reorder buffer (``i_rel_valid`` with ``i_rel_tag``, or
+``i_rel_end_valid``). For a report or an allocation in cycle t:
+
+========================= ============================= =====================
+event in cycle t          update                        seen by the check
+========================= ============================= =====================
+allocation (any item)     ``backlog_r``, ``entries_r``  t+1
+                          and ``bound3_r`` at the end
+                          of t
+allocation (table)        ``cost3_r[tag]`` and clear of t+2
+                          ``unbounded_r[tag]`` at the
+                          end of t+1 (``alloc_tag_r``,
+                          ``alloc_charge3_r``)
+release report            ``rel_valid_r``,              --
+                          ``rel_tag_r`` and
+                          ``rel_end_valid_r`` at the
+                          end of t
+applied release           table read at ``rel_tag_r``   t+2
+                          in t+1, ``backlog_r``,
+                          ``entries_r`` and
+                          ``unbounded_count_r`` at the
+                          end of t+1
+grant                     ``bound3_r``,                 t+1
+                          ``unbounded_count_r`` and
+                          ``unbounded_r[tag]`` at the
+                          end of t
+========================= ============================= =====================
+
+The check in cycle t reads only flops (``backlog_r``, ``entries_r``,
+``unbounded_count_r``, ``bound3_r``) and the head's prepared values.
+
+The bound stays safe. Every charge is added in the cycle of its allocation,
+as before, and every release is taken off one cycle after its report. In
+every cycle the backlog is therefore at least the charge of the items that
+have not left, and at most one released item's charge above it for one
+cycle. ``entries_r`` and ``unbounded_count_r`` are over by at most that one
+item for the same cycle, so the bound restarts one cycle later at worst and
+never earlier. The late release can only hold a grant for one more cycle,
+and it never admits a vector that the exact counts would refuse.
+
+Ports added or changed:
+
+=================== ======================= ===================================
+port                unit                    change
+=================== ======================= ===================================
+``o_rel_end_valid`` ``jsd_rob_out``,        new, one pulse per end marker that
+                    ``jsd_rob``             has left
+``i_rel_end_valid`` ``jsd_disp``,           new, wired from ``jsd_rob`` in
+                    ``jsd_disp_adm``        ``jsd_top`` (``rel_end_valid``)
+``o_wait_charge3``  ``jsd_disp_intake``     replaces ``o_wait_backlog3``, the
+                                            record's stored charge
+``i_alloc_cost3``   ``jsd_disp_adm``        ``COST_W`` wide, the entry's own
+                                            charge
+``i_behind_cost3``  ``jsd_disp_adm``        ``COST_W`` wide
+``END_CHARGED``     ``jsd_disp_adm``        removed, with ``run_open_r``,
+                                            ``carry_last_r``, ``carry_prev_r``
+                                            and the backlog waiver
+``ENDS_W``          ``jsd_disp_intake``     removed
+=================== ======================= ===================================
+
+End markers ahead of the head were not followed before. In the stream
+build the backlog test was dropped with no entry ahead, and the bound that
+charged the markers fell while the output was held. In the mm build the
+markers were not charged at all. ``unit_disp_end_hold`` (``SCENARIO=7``,
+``OUT_BYTES=8``, ``END_RUN=60``) and ``unit_disp_end_hold_mm``
+(``SCENARIO=7``, ``END_RUN=60``) hold the output from the release of the
+second-last vector of a live job at budget 8 until a run of 60 bad jobs
+has been allocated and the first vector of the next job, 1x1 4096-QAM at
+budget 1, waits at the head. On the admission without the release report
+the stream test has 3 vectors late, the worst 81 cycles against 68
+(``make test VARIANT=stream TESTS=unit_disp_end_hold``), and the mm test 12
+late, the worst 91 cycles against 68 (``make test TESTS=unit_disp_end_hold_mm``).
+In the stream test, runs of 25, 30 and 40 met the bound (at most 46, 51 and
+61 cycles), because the end chunk of a bad job leaves the data mover in
+about a cycle once the data ahead of it has gone.
 
 End markers were not charged before, and the stream build missed the bound
 after the output had been held (``stream_result_bus_hold_gap`` and
@@ -413,6 +543,8 @@ and with the new one its worst vector takes 94 cycles.
 Charging end markers in the mm build as well cost one of the 48 vectors in
 flight that ``top_result_bus_8x8`` and ``top_result_bus_hold_b`` require,
 since 48 records of 12 cycles fill the 576 cycles of budget 128 exactly.
+That was while the charge of a marker stayed in the backlog until the entry
+allocated after it had left.
 
 The backlog used to carry at most three markers of a run (several bad
 jobs, or jobs killed before any of their vectors, in a row), while the
