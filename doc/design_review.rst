@@ -638,6 +638,48 @@ was written in RTL.
        LLR with the model.
 
 
+Admission release pipeline
+--------------------------
+
+The release report of end markers, the charge of every marker as an item of
+its own and the one-cycle-late release in the admission of ``jsd_disp``
+were reviewed against the requirements and the microarchitecture document,
+before the RTL was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Cover
+   * - D1. The reorder buffer is full with 64 items, end markers counted.
+       The head leaves in cycle t, its tag is allocated again in t+1, and
+       the release is applied only at the end of t+2, so ``entries_r``
+       reads 65 in t+2 and ``a_entries_bound`` (at most 64) fails.
+     - low
+     - ``a_entries_bound`` allows ``ROB_DEPTH`` + 1. A simulation-only
+       queue of the charges in allocation order checks ``backlog_r``,
+       ``entries_r`` and ``unbounded_count_r`` one cycle behind the
+       reports (``a_shadow_backlog``), and the checks on a release moved to
+       the registered report.
+     - ``top_abort_full`` and ``top_rob_full_unbounded`` fill the reorder
+       buffer, and every dispatcher and top-level test runs the
+       assertions.
+   * - D2. mm build: the response of a live job's last write burst is held,
+       and a run of 60 bad jobs follows. About 37 end chunks pass the
+       response and write-address queues and 23 wait for the response, so a
+       budget-1 vector admitted behind them can leave late once the hold
+       lasts more than about 35 cycles.
+     - low
+     - None in the RTL. The microarchitecture document and the interface
+       specification (Ordering and timing) say that the mm charge of an
+       end marker holds while write responses return, and that a held
+       response counts as a held cycle of the output path.
+     - No test builds it. ``unit_disp_end_hold_mm`` models the write data
+       path only.
+
 Registers without reset
 -----------------------
 
@@ -964,7 +1006,15 @@ Q^H y and dispatch
      - guarded
    * - ``jsd_disp_adm``
      - ``cost3_r``
-     - the release valid of ``jsd_rob`` (note N5)
+     - ``rel_valid_r`` (note N5)
+     - guarded
+   * - ``jsd_disp_adm``
+     - ``rel_tag_r``
+     - ``rel_valid_r``
+     - guarded
+   * - ``jsd_disp_adm``
+     - ``alloc_tag_r``, ``alloc_charge3_r``
+     - ``alloc_write_r``
      - guarded
 
 Engines
@@ -1081,7 +1131,7 @@ Reorder buffer
      - ``slot_ready_r`` of the head (note N10)
      - guarded
    * - ``jsd_rob_out``
-     - ``out_*_r``; ``rel_*_r``
+     - ``out_*_r``; ``rel_tag_r``, ``rel_job_r``, ``rel_sc_r``
      - ``out_valid_r``; ``rel_valid_r``
      - guarded
 
@@ -1128,9 +1178,11 @@ Notes
   its valid (``tail.first``, ``cand_first``), and the columns of one matrix
   are never interleaved with another's, so the held minimum is never read
   before it is set for that matrix.
-* N5. ``cost3_r`` is read at a release tag, and ``jsd_rob`` releases only
-  entries allocated since reset (end markers, which are not written there,
-  get no release).
+* N5. ``cost3_r`` is read at ``rel_tag_r`` only while ``rel_valid_r`` is
+  set, and ``jsd_rob`` reports only entries allocated since reset, whose
+  charge the delayed write put there at least two cycles before the read.
+  End markers are written there too, but their release takes off
+  ``COST_END`` and reads nothing.
 * N6. These copies of ``issue_ctx_r`` hold stale or start values when a
   reset ends and are right from the third edge after it, and in those
   cycles every context is ``CTX_FREE`` and no load can arrive, so nothing

@@ -774,7 +774,10 @@ Ordering and timing
   bound holds for bounded budgets while the output path accepts data at
   least three cycles in four, which is the rate the block assumes when it
   admits a vector (16-byte write beats in the mm build, 8-byte output beats
-  in the stream build). A vector is dispatched only when its bound can be
+  in the stream build). In the mm build a cycle in which a write response
+  is held counts as a cycle in which the output path does not accept data,
+  because the end of a bad or killed job waits behind the responses of the
+  write bursts ahead of it. A vector is dispatched only when its bound can be
   met, so the cycle of each dispatch is not fixed. Vectors with an
   unbounded budget have no bound, and neither have the vectors of a killed
   job. Those are dropped and leave in order behind the vectors ahead of

@@ -395,20 +395,45 @@ An end chunk costs what a data chunk costs on each output path:
   partial last beat). At three write beats in four cycles it holds back the
   chunks behind it by at most 4/3 cycle, like a data chunk.
 * The stream data mover takes an end chunk into its 16-place chunk queue
-  like a data chunk. After a stall the queue is full of data chunks, and a
-  place frees only when a data chunk enters the byte buffer, once per two
-  port beats, or 8/3 cycle. The end chunk itself leaves the queue in about
-  a cycle once the buffer is empty, so the charge is an upper bound.
+  like a data chunk, and gives it up once the byte buffer is empty.
+
+In the stream build the argument is one of counts, not of single items. A
+marker's charge leaves the backlog when the marker enters the chunk queue,
+and its real cost comes later, when it leaves the queue and frees a place
+for the item behind it. Every item that enters the queue was charged at
+least 8/3 cycle. We worked the queue through on the model of
+``jsd_sif_out`` in the dispatcher's testbench. The beats of the data chunks
+pass at the port's rate whatever the queue holds, and a marker adds at most
+two cycles without a beat: one for its retirement item in the slice, and
+one while the next data chunk enters the byte buffer that the marker waited
+to see empty. That is under its charge of 8/3 cycle, so the queue frees its
+places at least as fast as the backlog assumes, whatever mix of data chunks
+and markers it holds.
+
+The mm charge holds only while write responses return. For a bad or killed
+job with no data, the end chunk's write-address entry is popped only while
+no address waits and the response queue has room, and its response entry
+waits behind the response of every write burst ahead of it. If the response
+of a live job's last burst is held and a run of 60 bad jobs follows, about
+37 end chunks pass (31 places of the response queue, 4 of the write-address
+queue and 2 of the input slice), counted by reading ``jsd_dma_wr``. The
+other 23 wait for that response, and a budget-1 vector admitted behind them
+can leave late once the response has been held for more than about 35
+cycles. The interface specification (Ordering and timing) counts a held
+write response as a held cycle of the output path, so the bound does not
+apply there. No test builds this case.
 
 End markers are admission items like any other entry. Each one is counted
 in ``entries_r`` and adds its charge to the backlog and to the bound when it
 is allocated, and the reorder buffer's ``o_rel_end_valid`` takes it out of
-both counts. The charge is a constant, so the release of a marker needs no
-lookup. A run of end markers therefore keeps the backlog up for exactly as
-long as it waits at the output, and the bound restarts from zero only when
-no entry and no marker is ahead of the head. The backlog test always
-applies, because every item in it reports its release. A run whose charge
-exceeds the head's deadline holds the head until enough of it has left.
+both counts. The charge is the constant ``COST_END``, so the release of a
+marker needs no lookup. A run of end markers therefore keeps the backlog up
+for as long as it waits at the output, and the bound restarts from zero
+only when no entry and no marker is ahead of the head. The backlog test
+always applies, because every item in it reports its release. A run whose
+charge exceeds the head's deadline holds the head until enough of it has
+left. No hang follows: the largest charge of one item is 42 thirds of a
+cycle, under every deadline, and every counted item reports its release.
 
 An entry of a killed job is allocated without the check, because it
 produces no output, so it can leave after its own bound. A vector behind an
@@ -419,25 +444,32 @@ Admission pipeline
 
 The release time of an entry is worked out in ``jsd_disp_intake`` when its
 record is pushed into the waiting queue (``cost3_of``), and it is stored in
-the record. The record's backlog charge is that release time, since a
-marker is charged as an item of its own, so the queue output feeds the
-allocation flops (``alloc_cost3_r``, ``alloc_out3_r``) with no arithmetic.
-The count of markers ahead of a record (``ends``) and the add at the queue
-output are removed, and ``CHARGE_W`` becomes ``COST_W``.
+the record. Because a marker is charged as an item of its own, the release
+time is also the record's backlog charge, and the queue output feeds the
+allocation flop ``alloc_cost3_r`` with no arithmetic. The count of markers
+ahead of a record (``ends``), the add at the queue output and the second
+copy of the charge (``o_wait_backlog3``, ``alloc_out3_r`` and
+``i_alloc_out3``) are removed, and ``CHARGE_W`` becomes ``COST_W``.
+
+Every allocation reaches ``jsd_disp_adm`` on ``i_alloc_valid``, end
+markers included. ``i_alloc_end`` marks an end marker and ``i_alloc_live``
+a vector to be searched, and ``i_end_valid`` is removed. A release report
+is either pulse of the reorder buffer (``i_rel_valid`` with ``i_rel_tag``,
+or ``i_rel_end_valid``).
 
 ``jsd_disp_adm`` keeps the charge and the unbounded flag of every tag in a
 64-entry table (``cost3_r``, ``unbounded_r``). A release is applied one
-cycle after its report, so the table is read from a register and not from
-``i_rel_tag``. The table write of an allocation is delayed by one cycle for
-the same reason: the reorder buffer can reuse the tag of an entry in the
-cycle its release is reported, and the delayed read must still see the old
-entry. The first report of a tag comes well after its delayed write,
-because an entry passes the read stage and the output register of
-``jsd_rob_out`` before it leaves. The grant's write of ``unbounded_r``
-comes after the delayed clear in the same cycle and wins, because a vector
-can be granted in the cycle after its allocation. A release report is
-either pulse of the reorder buffer (``i_rel_valid`` with ``i_rel_tag``, or
-``i_rel_end_valid``). For a report or an allocation in cycle t:
+cycle after its report, so the table is read at the registered tag
+``rel_tag_r`` and not at ``i_rel_tag``. The table write of an allocation is
+delayed by one cycle for the same reason, because the reorder buffer can
+hand out the tag of an entry again in the cycle its release is reported,
+and the delayed read must still see the old entry. The first report of a
+tag comes at least four cycles after its allocation, because an entry
+passes the read stage and the output register of ``jsd_rob_out`` before it
+leaves, so it always follows the delayed write. A vector can be granted in
+the cycle after its allocation. The grant's write of ``unbounded_r``
+therefore comes after the delayed clear in the same cycle and wins. For a
+report or an allocation in cycle t:
 
 ========================= ============================= =====================
 event in cycle t          update                        seen by the check
@@ -447,7 +479,9 @@ allocation (any item)     ``backlog_r``, ``entries_r``  t+1
                           of t
 allocation (table)        ``cost3_r[tag]`` and clear of t+2
                           ``unbounded_r[tag]`` at the
-                          end of t+1 (``alloc_tag_r``,
+                          end of t+1
+                          (``alloc_write_r``,
+                          ``alloc_tag_r``,
                           ``alloc_charge3_r``)
 release report            ``rel_valid_r``,              --
                           ``rel_tag_r`` and
@@ -465,36 +499,120 @@ grant                     ``bound3_r``,                 t+1
 ========================= ============================= =====================
 
 The check in cycle t reads only flops (``backlog_r``, ``entries_r``,
-``unbounded_count_r``, ``bound3_r``) and the head's prepared values.
+``unbounded_count_r``, ``bound3_r``) and the head's prepared values. The
+report valids (``rel_valid_r`` and ``rel_end_valid_r``, in ``jsd_rob_out``
+and again in ``jsd_disp_adm``) and the delayed-write valid
+(``alloc_write_r``) are reset. ``rel_tag_r``, ``alloc_tag_r`` and
+``alloc_charge3_r`` are not, and they are read only under those valids.
 
-The bound stays safe. Every charge is added in the cycle of its allocation,
-as before, and every release is taken off one cycle after its report. In
-every cycle the backlog is therefore at least the charge of the items that
-have not left, and at most one released item's charge above it for one
-cycle. ``entries_r`` and ``unbounded_count_r`` are over by at most that one
-item for the same cycle, so the bound restarts one cycle later at worst and
-never earlier. The late release can only hold a grant for one more cycle,
-and it never admits a vector that the exact counts would refuse.
+The bound stays safe. Every charge is added in the cycle of its
+allocation, as before, and every release is taken off at the end of the
+cycle after its report, which itself comes a cycle after the item has left
+the output register. An item that leaves in cycle t is therefore still
+counted in t+1 and t+2. Items can leave the output register in
+back-to-back cycles, so the backlog can hold the charges of two items that
+have left, each for up to two cycles, on top of the charges of the items
+that have not. ``entries_r`` and ``unbounded_count_r`` are over by the same
+two items at most, so the bound restarts up to two cycles later and never
+earlier. The late release can hold a grant back by up to two cycles, and
+it never admits a vector that the exact counts would refuse.
 
-Ports added or changed:
+Since the reorder buffer hands out the entry of an item that has left
+before its release is applied, ``entries_r`` can exceed the 64 entries by
+one. With 64 items held, the head leaves in cycle t, its tag is allocated
+again in t+1 and its release is applied at the end of t+2, so
+``entries_r`` reads 65 in t+2. It cannot read 66, because an allocation
+in the cycle after a release needs the count of the reorder buffer to have
+been below 64 before it.
+
+Assertions added or changed:
+
+============================== ================= ==============================
+assertion                      unit              check
+============================== ================= ==============================
+``a_entries_bound``            ``jsd_disp_adm``  ``entries_r`` at most
+                                                 ``ROB_DEPTH`` + 1
+``a_release_needs_entry``      ``jsd_disp_adm``  a registered report finds
+                                                 ``entries_r`` above zero
+``a_backlog_covers_release``   ``jsd_disp_adm``  a registered report finds
+                                                 ``backlog_r`` at least the
+                                                 charge it takes off
+``a_release_one``              ``jsd_disp_adm``  ``i_rel_valid`` and
+                                                 ``i_rel_end_valid`` are never
+                                                 high together (new)
+``a_end_cost``                 ``jsd_disp_adm``  an allocated end marker
+                                                 carries ``COST_END`` (new)
+``a_shadow_backlog``           ``jsd_disp_adm``  simulation only: a queue of
+                                                 the charges in allocation
+                                                 order gives ``backlog_r``,
+                                                 ``entries_r`` and
+                                                 ``unbounded_count_r`` one
+                                                 cycle behind the reports
+                                                 (new)
+``a_release_kind``             ``jsd_disp_adm``  simulation only: each report
+                                                 is of the kind and tag of the
+                                                 oldest item in that queue, so
+                                                 marker releases never
+                                                 outnumber marker allocations
+                                                 (new)
+``a_alloc_kept_matches_head``  ``jsd_disp``      ``alloc_cost3_r`` and
+                                                 ``alloc_live_r`` match the
+                                                 queue head
+``a_rob_end_report``           ``jsd_rob_check`` ``o_rel_end_valid`` comes
+                                                 exactly in the cycle after
+                                                 each end chunk is taken (new)
+============================== ================= ==============================
+
+``a_end_charged`` of ``jsd_disp``, ``a_alloc_cost_own`` and
+``a_end_not_entry`` of ``jsd_disp_adm`` and ``a_end_no_backlog`` of
+``jsd_disp_intake`` are removed. The first would fail in the mm build,
+where a marker now has a charge of its own, and the others hold by
+construction once a marker is an item with one charge.
+
+Ports and parameters added or changed:
 
 =================== ======================= ===================================
-port                unit                    change
+port or parameter   unit                    change
 =================== ======================= ===================================
 ``o_rel_end_valid`` ``jsd_rob_out``,        new, one pulse per end marker that
                     ``jsd_rob``             has left
 ``i_rel_end_valid`` ``jsd_disp``,           new, wired from ``jsd_rob`` in
                     ``jsd_disp_adm``        ``jsd_top`` (``rel_end_valid``)
-``o_wait_charge3``  ``jsd_disp_intake``     replaces ``o_wait_backlog3``, the
+``i_alloc_end``     ``jsd_disp_adm``        new, the allocation is an end
+                                            marker
+``i_end_valid``     ``jsd_disp_adm``        removed, markers come on
+                                            ``i_alloc_valid``
+``i_alloc_out3``    ``jsd_disp_adm``        removed, ``i_alloc_cost3`` is the
+                                            item's own charge
+``i_alloc_cost3``,  ``jsd_disp_adm``        ``COST_W`` wide
+``i_behind_cost3``
+``o_wait_backlog3`` ``jsd_disp_intake``     removed, ``o_wait_cost3`` is the
                                             record's stored charge
-``i_alloc_cost3``   ``jsd_disp_adm``        ``COST_W`` wide, the entry's own
-                                            charge
-``i_behind_cost3``  ``jsd_disp_adm``        ``COST_W`` wide
-``END_CHARGED``     ``jsd_disp_adm``        removed, with ``run_open_r``,
-                                            ``carry_last_r``, ``carry_prev_r``
+``COST_END``        ``jsd_disp_adm``        new, the charge a marker release
+                                            takes off
+``END_CHARGED``,    ``jsd_disp_adm``        removed, with ``run_open_r``,
+``CHARGE_W``                                ``carry_last_r``, ``carry_prev_r``
                                             and the backlog waiver
-``ENDS_W``          ``jsd_disp_intake``     removed
+``ENDS_W``,         ``jsd_disp_intake``     removed
+``CHARGE_W``
 =================== ======================= ===================================
+
+Besides the RTL of ``jsd_rob_out``, ``jsd_rob``, ``jsd_disp``,
+``jsd_disp_adm``, ``jsd_disp_intake`` and the wiring of ``jsd_top``, the
+change reaches everything that drives these ports: the dispatcher's
+testbenches (``jsd_disp_tb``, ``jsd_disp_drain_tb``), the reorder buffer's
+testbench (``jsd_rob_tb``), the formal harnesses of both units
+(``jsd_disp_formal``, ``jsd_rob_formal``, ``jsd_rob_check``), and in the
+design review note N5 and the reset table of ``jsd_disp_adm``.
+
+The path from ``i_rel_tag`` through the table into ``backlog_r``, on which
+``jsd_disp`` missed the clock alone in synthesis (-75.3 ps in the mm build
+and -185.4 ps in the stream build, ``make synth-units UNIT=jsd_disp``),
+now starts at ``rel_tag_r``. The full synthesis of the stream build also
+missed by -91.3 ps from ``head_vrec_r`` into ``bound3_r``. The prepared
+search end is therefore made zero for an unbounded vector when the record
+moves to the head (``prep_of``), which takes the mux on the head's
+unbounded bit off that path.
 
 End markers ahead of the head were not followed before. In the stream
 build the backlog test was dropped with no entry ahead, and the bound that
