@@ -40,6 +40,7 @@ module jsd_disp_formal
   logic                 alloc_ready;
   logic                 rel_valid;
   logic [ROB_W-1:0]     rel_tag;
+  logic                 rel_end_valid;
 
   logic first_r = 1'b1;
 
@@ -98,7 +99,8 @@ module jsd_disp_formal
 
   // REORDER BUFFER
   // Tags are handed out in order and vector entries are released in order,
-  // a live one only after its grant. End markers leave without a report.
+  // a live one only after its grant. End markers leave at once, each with
+  // a report of its own.
   logic [ROB_W-1:0]            tail_r;
   logic [ROB_W-1:0]            head_r;
   logic [OUT_W:0]              held_r;
@@ -117,9 +119,10 @@ module jsd_disp_formal
   assign tail_slot   = OUT_W'(tail_r);
   assign grant       = load_valid && load.first;
   assign grant_slot  = OUT_W'(load.hdr.tag);
-  assign head_leaves = held_r != '0 && !entry_wait_r[head_slot] && (entry_eoj_r[head_slot] || i_release);
-  assign rel_valid   = head_leaves && !entry_eoj_r[head_slot];
-  assign rel_tag     = head_r;
+  assign head_leaves   = held_r != '0 && !entry_wait_r[head_slot] && (entry_eoj_r[head_slot] || i_release);
+  assign rel_valid     = head_leaves && !entry_eoj_r[head_slot];
+  assign rel_tag       = head_r;
+  assign rel_end_valid = head_leaves && entry_eoj_r[head_slot];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -211,6 +214,7 @@ module jsd_disp_formal
     .i_alloc_tag         (tail_r),
     .i_rel_valid         (rel_valid),
     .i_rel_tag           (rel_tag),
+    .i_rel_end_valid     (rel_end_valid),
     .o_trc_disp_valid    (),
     .o_trc_disp_job      (),
     .o_trc_disp_sc       ()

@@ -17,7 +17,8 @@ module jsd_rob_check
   input logic                    i_chunk_ready,
   input jsd_chunk_t              o_chunk,
   input logic                    o_rel_valid,
-  input logic [ROB_W-1:0]        o_rel_tag
+  input logic [ROB_W-1:0]        o_rel_tag,
+  input logic                    o_rel_end_valid
 );
 
   localparam int unsigned COUNT_W = $clog2(ROB_DEPTH + 1);
@@ -129,6 +130,11 @@ module jsd_rob_check
 
   a_rob_one_release :
   assert property (@(posedge i_clk) !i_rst_n || !(o_rel_valid && eoj_release_r));
+
+  // The report of an end marker comes exactly in the cycle after its end
+  // chunk is taken.
+  a_rob_end_report :
+  assert property (@(posedge i_clk) !i_rst_n || o_rel_end_valid == eoj_release_r);
 
   // Every release is the oldest held entry, of its kind, and complete.
   a_rob_release_order :

@@ -22,6 +22,7 @@ module jsd_rob_formal
   jsd_chunk_t             chunk;
   logic                   rel_valid;
   logic [ROB_W-1:0]       rel_tag;
+  logic                   rel_end_valid;
 
   // ENVIRONMENT STATE
   logic first_r = 1'b1;
@@ -122,7 +123,8 @@ module jsd_rob_formal
     .o_rel_valid   (rel_valid),
     .o_rel_tag     (rel_tag),
     .o_rel_job     (),
-    .o_rel_sc      ()
+    .o_rel_sc      (),
+    .o_rel_end_valid (rel_end_valid)
   );
 
 `ifndef JSD_ROB_ROWS
@@ -142,7 +144,8 @@ module jsd_rob_formal
     .i_chunk_ready (i_chunk_ready),
     .o_chunk       (chunk),
     .o_rel_valid   (rel_valid),
-    .o_rel_tag     (rel_tag)
+    .o_rel_tag     (rel_tag),
+    .o_rel_end_valid (rel_end_valid)
   );
 `else
   // ROW CHECKER

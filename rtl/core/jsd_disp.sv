@@ -39,6 +39,7 @@ module jsd_disp
     input  logic         [ROB_W-1:0] i_alloc_tag,
     input  logic                     i_rel_valid,
     input  logic         [ROB_W-1:0] i_rel_tag,
+    input  logic                     i_rel_end_valid,
 
     // TRACE
     output logic             o_trc_disp_valid,
@@ -66,20 +67,13 @@ module jsd_disp
   // assumed output rate, so 4/3 cycle in the mm build and 8/3 in the stream
   // build.
   localparam int unsigned COST_CHUNK = 4 * CHUNK_BYTES / OUT_BYTES;
-  // With a port narrower than a chunk, the end chunk of a job takes a place
-  // in the data mover's chunk queue and holds back the release of the entries
-  // behind it like a data chunk. The mm write engine takes it without a write
-  // beat, and it is not charged there.
-  localparam int unsigned COST_END = OUT_BYTES < CHUNK_BYTES ? COST_CHUNK : 0;
+  // The end chunk of a job holds back the entries behind it like a data
+  // chunk: it takes a place in the stream data mover's chunk queue, or a
+  // cycle and a write-address place in the mm write engine.
+  localparam int unsigned COST_END = COST_CHUNK;
   localparam int unsigned COST_ROW = 6;  // two cycles per row on the row port
   localparam int unsigned COST_SOFT = COST_CHUNK > COST_ROW ? COST_CHUNK : COST_ROW;
   localparam int unsigned MAX_CHUNKS = 7;  // largest count of the 3-bit chunk counter
-  // End markers counted ahead of an entry. A record has at most ROB_DEPTH - 1
-  // of them ahead of it in the reorder buffer.
-  localparam int unsigned ENDS_W = COST_END == 0 ? 2 : ROB_W;
-  localparam int unsigned CHARGE_MAX = MAX_CHUNKS * COST_SOFT + (2 ** ENDS_W - 1) * COST_END;
-  localparam int unsigned CHARGE_BITS = $clog2(CHARGE_MAX + 1);
-  localparam int unsigned CHARGE_W = CHARGE_BITS > COST_W ? CHARGE_BITS : COST_W;
 
   // The head's own search end plus its largest record must fit its deadline.
   if (LOAD_DRAIN_CYCLES + MAX_CHUNKS * COST_SOFT / 3 + 1 > DEADLINE_SLACK) begin : g_overhead_check
@@ -117,15 +111,17 @@ module jsd_disp
     return r;
   endfunction
 
-  function automatic prep_t prep_of(logic [BUDGET_W-1:0] budget, logic [NT_W-1:0] nt,
-                                    logic [NT_MAX-1:0][QAM_W-1:0] qam, logic [COST_W-1:0] cost3,
-                                    logic [NT_MAX-1:0][LEVEL_W-1:0] perm);
+  // The search end of an unbounded vector is zero, which keeps the select on
+  // its flag off the path of the release bound.
+  function automatic prep_t prep_of(logic [BUDGET_W-1:0] budget, logic unbounded,
+                                    logic [NT_W-1:0] nt, logic [NT_MAX-1:0][QAM_W-1:0] qam,
+                                    logic [COST_W-1:0] cost3, logic [NT_MAX-1:0][LEVEL_W-1:0] perm);
     prep_t p;
     logic [TIME3_W-1:0] budget12;
     budget12 = (TIME3_W'(budget) << 3) + (TIME3_W'(budget) << 2);
     p.cost3 = cost3;
     p.deadline3 = budget12 + TIME3_W'(3 * DEADLINE_SLACK);
-    p.search3 = budget12 + TIME3_W'(3 * LOAD_DRAIN_CYCLES);
+    p.search3 = unbounded ? '0 : budget12 + TIME3_W'(3 * LOAD_DRAIN_CYCLES);
     p.beats_m1 = BEAT_W'((nt - 1'b1) >> 1);
     for (int k = 0; k < NT_MAX; k++) begin
       p.level_qam[k] = NT_W'(k) < nt ? qam[perm[k]] : '0;
@@ -145,23 +141,20 @@ module jsd_disp
   end
 
   // INTAKE
-  logic                     wait_valid;
-  logic                     wait_pop;
-  jsd_vrec_t                wait_vrec;
-  logic                     wait_killed;
-  logic      [  COST_W-1:0] wait_cost3;
-  logic      [CHARGE_W-1:0] wait_backlog3;
-  logic                     wait_live;
-  logic                     wait_move;
+  logic                   wait_valid;
+  logic                   wait_pop;
+  jsd_vrec_t              wait_vrec;
+  logic                   wait_killed;
+  logic      [COST_W-1:0] wait_cost3;
+  logic                   wait_live;
+  logic                   wait_move;
 
   jsd_disp_intake #(
       .COST_W     (COST_W),
       .COST_KILLED(COST_KILLED),
       .COST_CHUNK (COST_CHUNK),
       .COST_END   (COST_END),
-      .COST_SOFT  (COST_SOFT),
-      .ENDS_W     (ENDS_W),
-      .CHARGE_W   (CHARGE_W)
+      .COST_SOFT  (COST_SOFT)
   ) u_intake (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
@@ -182,8 +175,7 @@ module jsd_disp
       .i_wait_pop         (wait_pop),
       .o_wait_vrec        (wait_vrec),
       .o_wait_killed      (wait_killed),
-      .o_wait_cost3       (wait_cost3),
-      .o_wait_backlog3    (wait_backlog3)
+      .o_wait_cost3       (wait_cost3)
   );
 
   assign wait_live = !wait_vrec.eoj && !wait_killed;
@@ -295,17 +287,14 @@ module jsd_disp
   // The release time and kind of the entry are kept beside it, so that the
   // admission bound is fed from flops and not through the queue's read mux.
   // They still hold while the entry waits behind the head, because the queue
-  // head moves on only after that. The reorder buffer reports no release for
-  // an end marker, so the entry behind it carries its cost in the backlog.
-  logic [CHARGE_W-1:0] alloc_cost3_r;  // with the end markers ahead
-  logic [  COST_W-1:0] alloc_out3_r;  // its own
-  logic                alloc_live_r;
+  // head moves on only after that.
+  logic [COST_W-1:0] alloc_cost3_r;
+  logic              alloc_live_r;
 
   always_ff @(posedge i_clk) begin
     if (alloc_start) begin
       alloc_r       <= alloc_meta;
-      alloc_cost3_r <= wait_backlog3;
-      alloc_out3_r  <= wait_cost3;
+      alloc_cost3_r <= wait_cost3;
       alloc_live_r  <= wait_live;
     end
   end
@@ -417,40 +406,37 @@ module jsd_disp
       head_vrec_r <= wait_vrec;
       head_r_r <= r_head;
       head_prep_r <= prep_of(
-          wait_vrec.vp.budget, wait_vrec.vp.nt, wait_vrec.vp.qam, wait_cost3, r_head.perm
+          wait_vrec.vp.budget,
+          wait_vrec.vp.unbounded,
+          wait_vrec.vp.nt,
+          wait_vrec.vp.qam,
+          wait_cost3,
+          r_head.perm
       );
       head_tag_r <= move_tag;
     end
   end
 
   // ADMISSION
-  // End markers are left out of the admission count, because the reorder
-  // buffer gives no release pulse for them. They move the bound when they are
-  // allocated, and the entry after them carries them in the backlog.
-  logic adm_alloc_valid;
-  logic adm_end_valid;
-
-  assign adm_alloc_valid = alloc_fire && !o_alloc.eoj;
-  assign adm_end_valid   = alloc_fire && o_alloc.eoj;
-
+  // Every allocation is an admission item, end markers included, and the
+  // reorder buffer reports the release of each.
   jsd_disp_adm #(
-      .COST_W     (COST_W),
-      .CHARGE_W   (CHARGE_W),
-      .TIME3_W    (TIME3_W),
-      .END_CHARGED(COST_END != 0)
+      .COST_W  (COST_W),
+      .COST_END(COST_END),
+      .TIME3_W (TIME3_W)
   ) u_adm (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
-      .i_alloc_valid   (adm_alloc_valid),
+      .i_alloc_valid   (alloc_fire),
       .i_alloc_tag     (i_alloc_tag),
       .i_alloc_cost3   (alloc_cost3_r),
-      .i_alloc_out3    (alloc_out3_r),
       .i_alloc_live    (alloc_live_r),
-      .i_end_valid     (adm_end_valid),
+      .i_alloc_end     (o_alloc.eoj),
       .i_grant_valid   (grant),
       .i_grant_tag     (head_tag_r),
       .i_rel_valid     (i_rel_valid),
       .i_rel_tag       (i_rel_tag),
+      .i_rel_end_valid (i_rel_end_valid),
       .i_head_valid    (head_waiting),
       .i_head_unbounded(head_vrec_r.vp.unbounded),
       .i_head_cost3    (head_prep_r.cost3),
@@ -574,6 +560,7 @@ module jsd_disp
         i_jobend_done_valid,
         i_alloc_ready,
         i_rel_valid,
+        i_rel_end_valid,
         i_ctx_req
       }
   ));
@@ -599,8 +586,8 @@ module jsd_disp
 
   a_alloc_kept_matches_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      alloc_valid_r || wait_alloc_done_r |-> wait_valid && alloc_out3_r == wait_cost3
-      && alloc_cost3_r == wait_backlog3 && alloc_live_r == wait_live);
+      alloc_valid_r || wait_alloc_done_r |-> wait_valid && alloc_cost3_r == wait_cost3
+      && alloc_live_r == wait_live);
 
   a_move_has_r :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) wait_move |-> r_head_valid);
@@ -616,23 +603,6 @@ module jsd_disp
   ) + 1'b1);
 
 `ifndef SYNTHESIS
-  // An entry allocated right after an end marker carries the marker's cost
-  // on top of its own in the backlog.
-  logic alloc_after_end_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      alloc_after_end_r <= 1'b0;
-    end else if (alloc_fire) begin
-      alloc_after_end_r <= o_alloc.eoj;
-    end
-  end
-
-  a_end_charged :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      alloc_fire && !o_alloc.eoj && alloc_after_end_r |-> int'(alloc_cost3_r) >= int'(alloc_out3_r)
-      + int'(COST_END));
-
   // Allocation in record order: tags come back consecutively.
   logic             tag_seen_r;
   logic [ROB_W-1:0] tag_last_r;

@@ -2,21 +2,19 @@
 module jsd_disp_adm
   import jsd_pkg::*;
 #(
-    parameter int unsigned COST_W      = 7,    // release time of one entry, in thirds of a cycle
-    parameter int unsigned CHARGE_W    = 7,    // the same with the end markers just ahead of it
-    parameter int unsigned TIME3_W     = 16,   // three times a cycle count
-    parameter bit          END_CHARGED = 1'b0  // end markers take output time
+    parameter int unsigned COST_W   = 7,  // release time of one item, in thirds of a cycle
+    parameter int unsigned COST_END = 4,  // release time of an end marker
+    parameter int unsigned TIME3_W  = 16  // three times a cycle count
 ) (
     input logic i_clk,
     input logic i_rst_n,
 
-    // REORDER BUFFER ALLOCATION, ANY ENTRY
-    input logic                i_alloc_valid,
-    input logic [   ROB_W-1:0] i_alloc_tag,
-    input logic [CHARGE_W-1:0] i_alloc_cost3,  // with the end markers just ahead of it
-    input logic [  COST_W-1:0] i_alloc_out3,   // its own
-    input logic                i_alloc_live,   // a vector to be searched, added at its grant
-    input logic                i_end_valid,    // an end marker, cost i_alloc_out3, no release
+    // REORDER BUFFER ALLOCATION, ANY ITEM
+    input logic              i_alloc_valid,
+    input logic [ ROB_W-1:0] i_alloc_tag,
+    input logic [COST_W-1:0] i_alloc_cost3,
+    input logic              i_alloc_live,   // a vector to be searched, added at its grant
+    input logic              i_alloc_end,    // an end marker
 
     // GRANT OF THE HEAD
     input logic             i_grant_valid,
@@ -25,34 +23,68 @@ module jsd_disp_adm
     // RELEASE
     input logic             i_rel_valid,
     input logic [ROB_W-1:0] i_rel_tag,
+    input logic             i_rel_end_valid,
 
     // HEAD AND THE ENTRIES BEHIND IT
-    input  logic                i_head_valid,
-    input  logic                i_head_unbounded,
-    input  logic [  COST_W-1:0] i_head_cost3,
-    input  logic [ TIME3_W-1:0] i_head_deadline3,  // 3 (4 budget + 64)
-    input  logic [ TIME3_W-1:0] i_head_search3,    // 3 (4 budget + load and drain overhead)
-    input  logic                i_behind_valid,    // a younger entry is allocated and held
-    input  logic [CHARGE_W-1:0] i_behind_cost3,
-    output logic                o_admit
+    input  logic               i_head_valid,
+    input  logic               i_head_unbounded,
+    input  logic [ COST_W-1:0] i_head_cost3,
+    input  logic [TIME3_W-1:0] i_head_deadline3,  // 3 (4 budget + 64)
+    input  logic [TIME3_W-1:0] i_head_search3,    // 3 (4 budget + load and drain), 0 if unbounded
+    input  logic               i_behind_valid,    // a younger entry is allocated and held
+    input  logic [ COST_W-1:0] i_behind_cost3,
+    output logic               o_admit
 );
 
   localparam int unsigned COUNT_W = ROB_W + 1;
-  localparam int unsigned BACKLOG_W = COUNT_W + CHARGE_W;
+  localparam int unsigned BACKLOG_W = COUNT_W + COST_W;
   localparam logic [TIME3_W-1:0] TIME3_MAX = '1;
 
+  // REGISTERED REPORT AND ALLOCATION
+  // A release is applied in the cycle after its report, so that the table is
+  // read from a register. The table write of an allocation waits a cycle as
+  // well, because the reorder buffer can hand out the tag of a released
+  // entry again in the cycle of its report, and the read must still find the
+  // old charge.
+  logic              rel_valid_r;
+  logic              rel_end_valid_r;
+  logic [ ROB_W-1:0] rel_tag_r;
+  logic              alloc_write_r;
+  logic [ ROB_W-1:0] alloc_tag_r;
+  logic [COST_W-1:0] alloc_charge3_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rel_valid_r     <= 1'b0;
+      rel_end_valid_r <= 1'b0;
+      alloc_write_r   <= 1'b0;
+    end else begin
+      rel_valid_r     <= i_rel_valid;
+      rel_end_valid_r <= i_rel_end_valid;
+      alloc_write_r   <= i_alloc_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    rel_tag_r       <= i_rel_tag;
+    alloc_tag_r     <= i_alloc_tag;
+    alloc_charge3_r <= i_alloc_cost3;
+  end
+
   // ENTRY TABLE
-  logic [ROB_DEPTH-1:0][CHARGE_W-1:0] cost3_r;
-  logic [ROB_DEPTH-1:0]               unbounded_r;
-  logic [ CHARGE_W-1:0]               rel_cost3;
-  logic                               rel_unbounded;
+  // The grant comes at least a cycle after the allocation of its tag, so its
+  // write of the unbounded flag is never older than the delayed clear.
+  logic [ROB_DEPTH-1:0][COST_W-1:0] cost3_r;
+  logic [ROB_DEPTH-1:0]             unbounded_r;
+  logic [   COST_W-1:0]             rel_cost3;
+  logic                             rel_unbounded;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       unbounded_r <= '0;
     end else begin
-      if (i_alloc_valid) begin
-        unbounded_r[i_alloc_tag] <= 1'b0;
+      if (alloc_write_r) begin
+        unbounded_r[alloc_tag_r] <= 1'b0;
       end
       if (i_grant_valid) begin
         unbounded_r[i_grant_tag] <= i_head_unbounded;
@@ -61,20 +93,25 @@ module jsd_disp_adm
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_alloc_valid) begin
-      cost3_r[i_alloc_tag] <= i_alloc_cost3;
+    if (alloc_write_r) begin
+      cost3_r[alloc_tag_r] <= alloc_charge3_r;
     end
   end
 
-  assign rel_cost3     = cost3_r[i_rel_tag];
-  assign rel_unbounded = unbounded_r[i_rel_tag];
+  assign rel_cost3     = cost3_r[rel_tag_r];
+  assign rel_unbounded = unbounded_r[rel_tag_r];
 
   // OCCUPANCY
-  // Entries allocated and not released, their output time, and the granted
-  // unbounded vectors among them.
+  // Items allocated and not released, end markers included, their output
+  // time, and the granted unbounded vectors among them.
   logic [  COUNT_W-1:0] entries_r;
   logic [BACKLOG_W-1:0] backlog_r;
   logic [  COUNT_W-1:0] unbounded_count_r;
+  logic                 rel_any;
+  logic [   COST_W-1:0] rel_charge3;
+
+  assign rel_any     = rel_valid_r || rel_end_valid_r;
+  assign rel_charge3 = rel_valid_r ? rel_cost3 : (rel_end_valid_r ? COST_W'(COST_END) : '0);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -82,76 +119,38 @@ module jsd_disp_adm
       backlog_r         <= '0;
       unbounded_count_r <= '0;
     end else begin
-      entries_r <= entries_r + COUNT_W'(i_alloc_valid) - COUNT_W'(i_rel_valid);
+      entries_r <= entries_r + COUNT_W'(i_alloc_valid) - COUNT_W'(rel_any);
       backlog_r <= backlog_r + (i_alloc_valid ? BACKLOG_W'(i_alloc_cost3) : '0)
-          - (i_rel_valid ? BACKLOG_W'(rel_cost3) : '0);
+          - BACKLOG_W'(rel_charge3);
       unbounded_count_r <= unbounded_count_r
           + COUNT_W'(i_grant_valid && i_head_unbounded)
-          - COUNT_W'(i_rel_valid && rel_unbounded);
+          - COUNT_W'(rel_valid_r && rel_unbounded);
     end
   end
 
   // ENTRIES AHEAD OF THE HEAD
   logic [COUNT_W-1:0] held;
   logic [COUNT_W-1:0] ahead;
-  logic               ahead_none;
+  logic               restart;
 
-  assign held       = COUNT_W'(i_head_valid) + COUNT_W'(i_behind_valid);
-  assign ahead      = entries_r - held;
-  assign ahead_none = ahead == '0;
-
-  // END MARKERS AHEAD
-  // The reorder buffer reports no release for an end marker, so the run of
-  // end markers in front of the head, or behind the youngest entry, may
-  // still be waiting when no entry is ahead. The bound then runs on instead
-  // of restarting. The head and the entry behind it are always the two
-  // youngest entries, because no other entry is allocated while one waits.
-  logic run_open_r;  // end markers allocated since the last entry
-  logic carry_last_r;  // the youngest entry was allocated right behind end markers
-  logic carry_prev_r;  // the same for the entry before it
-  logic ends_ahead;
-  logic restart;
-  logic backlog_waived;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      run_open_r   <= 1'b0;
-      carry_last_r <= 1'b0;
-      carry_prev_r <= 1'b0;
-    end else if (i_alloc_valid) begin
-      run_open_r   <= 1'b0;
-      carry_last_r <= run_open_r;
-      carry_prev_r <= carry_last_r;
-    end else if (i_end_valid) begin
-      run_open_r <= END_CHARGED;
-    end
-  end
-
-  assign ends_ahead = run_open_r || ((i_head_valid || i_behind_valid) && carry_last_r)
-      || (i_head_valid && i_behind_valid && carry_prev_r);
-  assign restart = ahead_none && !ends_ahead;
-
-  // With no entry ahead the backlog up to the head can no longer fall, so
-  // its test is dropped there to avoid a hang behind a long run of end
-  // markers. The running bound, which charges every marker, then decides.
-  assign backlog_waived = END_CHARGED && ahead_none;
+  assign held    = COUNT_W'(i_head_valid) + COUNT_W'(i_behind_valid);
+  assign ahead   = entries_r - held;
+  assign restart = ahead == '0;
 
   // RELEASE BOUND
-  // bound3_r is three times the number of cycles from now until every entry
+  // bound3_r is three times the number of cycles from now until every item
   // ahead of the head has left, if each searched vector ends by its bound
-  // and the output moves three chunks in four cycles. Each new entry k makes
+  // and the output moves three chunks in four cycles. Each new item k makes
   // it max(bound, search end of k) plus its output time, 4/3 of a cycle per
   // chunk and one cycle for a killed entry, which has no chunk but still
-  // takes a release cycle. An end marker adds one chunk when it is
-  // allocated, although it is not counted as an entry. Scaling by three keeps
-  // the 4/3 exact. With nothing ahead, end markers included, the bound is
-  // zero.
+  // takes a release cycle. Scaling by three keeps the 4/3 exact. With
+  // nothing ahead the bound is zero.
   logic [TIME3_W-1:0] bound3_r;
   logic [TIME3_W-1:0] head_out3;
   logic [TIME3_W-1:0] alloc_out3;
 
   assign head_out3  = TIME3_W'(i_head_cost3);
-  assign alloc_out3 = TIME3_W'(i_alloc_out3);
+  assign alloc_out3 = TIME3_W'(i_alloc_cost3);
 
   // One cycle of the bound from a given base. The grant adds the head, and
   // a killed entry or an end marker adds its release time.
@@ -167,9 +166,8 @@ module jsd_disp_adm
   endfunction
 
   // Every case is worked out at once, and the grant, the allocation of an
-  // entry with no search and the test for entries ahead only pick one at the
+  // item with no search and the test for items ahead only pick one at the
   // end, since all three come late.
-  logic [TIME3_W-1:0] head_search3;  // zero for an unbounded head
   logic [TIME3_W-1:0] bound_idle;
   logic [TIME3_W-1:0] bound_idle_empty;
   logic [TIME3_W-1:0] bound_killed;
@@ -178,14 +176,13 @@ module jsd_disp_adm
   logic [TIME3_W-1:0] bound_grant_empty;
   logic               unsearched_alloc;  // a killed entry or an end marker
 
-  assign head_search3       = i_head_unbounded ? '0 : i_head_search3;
   assign bound_idle         = bound_step(bound3_r, '0, '0);
   assign bound_idle_empty   = bound_step('0, '0, '0);
   assign bound_killed       = bound_step(bound3_r, '0, alloc_out3);
   assign bound_killed_empty = bound_step('0, '0, alloc_out3);
-  assign bound_grant        = bound_step(bound3_r, head_search3, head_out3);
-  assign bound_grant_empty  = bound_step('0, head_search3, head_out3);
-  assign unsearched_alloc   = (i_alloc_valid && !i_alloc_live) || i_end_valid;
+  assign bound_grant        = bound_step(bound3_r, i_head_search3, head_out3);
+  assign bound_grant_empty  = bound_step('0, i_head_search3, head_out3);
+  assign unsearched_alloc   = i_alloc_valid && !i_alloc_live;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -219,40 +216,45 @@ module jsd_disp_adm
   assign backlog_fits = 32'(backlog_to_head) <= 32'(i_head_deadline3);
   assign backlog_fits_alone = 32'(backlog_r) <= 32'(i_head_deadline3);
   assign fits = (restart ? leave_fits_empty : leave_fits)
-      && (backlog_waived || (i_behind_valid ? backlog_fits : backlog_fits_alone));
+      && (i_behind_valid ? backlog_fits : backlog_fits_alone);
 
   assign o_admit = i_head_valid && (i_head_unbounded || (unbounded_count_r == '0 && fits));
 
   // ASSERTIONS
+  // An allocation can reuse the tag of an item whose release is not yet
+  // applied, so the count can read one above the reorder buffer's depth.
   a_entries_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) entries_r <= COUNT_W'(ROB_DEPTH));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) entries_r <= COUNT_W'(ROB_DEPTH + 1));
 
   a_held_within_entries :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) held <= entries_r);
 
   a_release_needs_entry :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rel_valid |-> entries_r != '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rel_any |-> entries_r != '0);
 
   a_backlog_covers_release :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rel_valid |-> backlog_r >= BACKLOG_W'(rel_cost3));
+      rel_any |-> backlog_r >= BACKLOG_W'(rel_charge3));
 
   a_unbounded_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) unbounded_count_r <= entries_r);
 
+  a_release_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_rel_valid && i_rel_end_valid));
+
   a_grant_and_alloc_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_grant_valid && unsearched_alloc));
 
-  a_end_not_entry :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_end_valid && i_alloc_valid));
-
-  // The end markers just ahead of an entry only add to its backlog cost.
-  a_alloc_cost_own :
+  a_end_cost :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_alloc_valid |-> int'(i_alloc_cost3) >= int'(i_alloc_out3));
+      i_alloc_valid && i_alloc_end |-> !i_alloc_live && i_alloc_cost3 == COST_W'(COST_END));
+
+  a_unbounded_no_search :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_head_valid && i_head_unbounded |-> i_head_search3 == '0);
 
 `ifndef SYNTHESIS
-  // The head and the entry behind it are the two youngest entries.
+  // The head and the entry behind it are the two youngest items.
   logic [ROB_W-1:0] last_tag_r;
   logic [ROB_W-1:0] prev_tag_r;
 
@@ -266,6 +268,90 @@ module jsd_disp_adm
   a_head_youngest :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_head_valid |-> i_grant_tag == (i_behind_valid ? prev_tag_r : last_tag_r));
+
+  // SHADOW OF THE ITEMS
+  // The reorder buffer releases in allocation order, so a queue of the
+  // charges gives the exact counts. The registers of the admission must
+  // match it one cycle behind the reports.
+  localparam int unsigned SHADOW_DEPTH = 2 * ROB_DEPTH;
+  localparam int unsigned SHADOW_W = $clog2(SHADOW_DEPTH);
+
+  typedef struct packed {
+    logic [ROB_W-1:0]  tag;
+    logic [COST_W-1:0] cost3;
+    logic              end_marker;
+    logic              unbounded;
+  } shadow_t;
+
+  shadow_t [SHADOW_DEPTH-1:0] shadow_r;
+  logic    [    SHADOW_W-1:0] shadow_head_r;
+  logic    [    SHADOW_W-1:0] shadow_tail_r;
+  logic    [     COUNT_W-1:0] shadow_entries_r;
+  logic    [   BACKLOG_W-1:0] shadow_backlog_r;
+  logic    [     COUNT_W-1:0] shadow_unbounded_r;
+  logic                       pending_valid_r;  // a report taken off the shadow, not yet applied
+  logic    [      COST_W-1:0] pending_cost3_r;
+  logic                       pending_unbounded_r;
+  shadow_t                    shadow_oldest;
+  logic                       report;
+  logic    [    SHADOW_W-1:0] grant_slot;
+
+  assign shadow_oldest = shadow_r[shadow_head_r];
+  assign report        = i_rel_valid || i_rel_end_valid;
+  assign grant_slot    = shadow_tail_r - (i_behind_valid ? SHADOW_W'(2) : SHADOW_W'(1));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      shadow_head_r       <= '0;
+      shadow_tail_r       <= '0;
+      shadow_entries_r    <= '0;
+      shadow_backlog_r    <= '0;
+      shadow_unbounded_r  <= '0;
+      pending_valid_r     <= 1'b0;
+      pending_cost3_r     <= '0;
+      pending_unbounded_r <= 1'b0;
+    end else begin
+      if (i_grant_valid) begin
+        shadow_r[grant_slot].unbounded <= i_head_unbounded;
+      end
+      if (i_alloc_valid) begin
+        shadow_r[shadow_tail_r] <= '{
+            tag: i_alloc_tag,
+            cost3: i_alloc_cost3,
+            end_marker: i_alloc_end,
+            unbounded: 1'b0
+        };
+        shadow_tail_r <= shadow_tail_r + SHADOW_W'(1);
+      end
+      if (report) begin
+        shadow_head_r <= shadow_head_r + SHADOW_W'(1);
+      end
+      shadow_entries_r <= shadow_entries_r + COUNT_W'(i_alloc_valid) - COUNT_W'(report);
+      shadow_backlog_r <= shadow_backlog_r + (i_alloc_valid ? BACKLOG_W'(i_alloc_cost3) : '0)
+          - (report ? BACKLOG_W'(shadow_oldest.cost3) : '0);
+      shadow_unbounded_r <= shadow_unbounded_r
+          + COUNT_W'(i_grant_valid && i_head_unbounded)
+          - COUNT_W'(report && shadow_oldest.unbounded);
+      pending_valid_r <= report;
+      pending_cost3_r <= report ? shadow_oldest.cost3 : '0;
+      pending_unbounded_r <= report && shadow_oldest.unbounded;
+    end
+  end
+
+  a_release_kind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      report |-> shadow_entries_r != '0 && shadow_oldest.end_marker == i_rel_end_valid
+      && (i_rel_end_valid || shadow_oldest.tag == i_rel_tag));
+
+  a_grant_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_grant_valid |-> shadow_r[grant_slot].tag == i_grant_tag && !shadow_r[grant_slot].end_marker);
+
+  a_shadow_backlog :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      backlog_r == shadow_backlog_r + BACKLOG_W'(pending_cost3_r)
+      && entries_r == shadow_entries_r + COUNT_W'(pending_valid_r)
+      && unbounded_count_r == shadow_unbounded_r + COUNT_W'(pending_unbounded_r));
 `endif
 
 endmodule

@@ -5,10 +5,8 @@ module jsd_disp_intake
     parameter int unsigned COST_W      = 7,
     parameter int unsigned COST_KILLED = 3,
     parameter int unsigned COST_CHUNK  = 4,
-    parameter int unsigned COST_END    = 0,
-    parameter int unsigned COST_SOFT   = 6,
-    parameter int unsigned ENDS_W      = 2,  // end markers counted ahead of a record
-    parameter int unsigned CHARGE_W    = 7
+    parameter int unsigned COST_END    = 4,
+    parameter int unsigned COST_SOFT   = 6
 ) (
     input logic                  i_clk,
     input logic                  i_rst_n,
@@ -31,12 +29,11 @@ module jsd_disp_intake
     input  logic      [JOB_W-1:0] i_jobend_done_job,
 
     // WAITING RECORDS
-    output logic                     o_wait_valid,
-    input  logic                     i_wait_pop,
-    output jsd_vrec_t                o_wait_vrec,
-    output logic                     o_wait_killed,
-    output logic      [  COST_W-1:0] o_wait_cost3,    // its own release time
-    output logic      [CHARGE_W-1:0] o_wait_backlog3  // with the end markers ahead
+    output logic                   o_wait_valid,
+    input  logic                   i_wait_pop,
+    output jsd_vrec_t              o_wait_vrec,
+    output logic                   o_wait_killed,
+    output logic      [COST_W-1:0] o_wait_cost3    // release time, also its backlog charge
 );
 
   localparam int unsigned HARD_HEAD_BYTES = 4;  // metric and exponent of a hard record
@@ -46,7 +43,6 @@ module jsd_disp_intake
     jsd_vrec_t         vrec;
     logic              killed;
     logic [COST_W-1:0] cost3;   // release time, worked out before the queue
-    logic [ENDS_W-1:0] ends;    // end markers right ahead of it, saturated
   } record_t;
 
   // RELEASE TIME
@@ -158,28 +154,12 @@ module jsd_disp_intake
     end
   end
 
-  // END MARKERS AHEAD
-  logic [ENDS_W-1:0] ends_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ends_r <= '0;
-    end else if (wait_push) begin
-      if (!in_vrec.eoj) begin
-        ends_r <= '0;
-      end else if (ends_r != '1) begin
-        ends_r <= ends_r + 1'b1;
-      end
-    end
-  end
-
   // RECORD TO QUEUE
   always_comb begin
     wait_push_record.vrec = in_vrec;
     wait_push_record.killed = in_vrec.eoj ? i_killed[in_vrec.job] : !rreq_read;
     wait_push_record.cost3 = cost3_of(in_vrec.vp.out_hard, in_vrec.vp.nt, in_vrec.vp.qam,
                                       in_vrec.eoj, wait_push_record.killed);
-    wait_push_record.ends = in_vrec.eoj ? '0 : ends_r;
   end
 
   // WAITING QUEUE
@@ -203,10 +183,9 @@ module jsd_disp_intake
   );
 
   // RECORD FIELDS
-  assign o_wait_vrec     = wait_record.vrec;
-  assign o_wait_killed   = wait_record.killed;
-  assign o_wait_cost3    = wait_record.cost3;
-  assign o_wait_backlog3 = CHARGE_W'(int'(wait_record.cost3) + int'(wait_record.ends) * COST_END);
+  assign o_wait_vrec   = wait_record.vrec;
+  assign o_wait_killed = wait_record.killed;
+  assign o_wait_cost3  = wait_record.cost3;
 
   // UNUSED
   logic unused;
@@ -238,10 +217,5 @@ module jsd_disp_intake
 
   a_pop_waiting :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wait_pop |-> o_wait_valid);
-
-  // An end marker carries no count of the markers ahead of it.
-  a_end_no_backlog :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_wait_valid && o_wait_vrec.eoj |-> int'(o_wait_backlog3) == int'(o_wait_cost3));
 
 endmodule

@@ -29,7 +29,8 @@ module jsd_rob
     output logic             o_rel_valid,
     output logic [ROB_W-1:0] o_rel_tag,
     output logic [JOB_W-1:0] o_rel_job,
-    output logic [NSC_W-1:0] o_rel_sc
+    output logic [NSC_W-1:0] o_rel_sc,
+    output logic             o_rel_end_valid
 );
 
   localparam int unsigned COUNT_W = $clog2(ROB_DEPTH + 1);
@@ -245,32 +246,33 @@ module jsd_rob
 
   // RELEASE
   jsd_rob_out u_out (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_killed      (killed_r),
-      .i_entry_valid (entry_valid_r),
-      .i_entry_done  (entry_done_r),
-      .i_entry_dead  (entry_dead_r),
-      .i_entry_eoj   (entry_eoj_r),
-      .i_entry_bad   (entry_bad_r),
-      .i_entry_job   (entry_job_r),
-      .i_entry_sc    (entry_sc_r),
-      .i_entry_nbeats(entry_nbeats_r),
-      .o_rd_en       (rd_en),
-      .o_rd_addr     (rd_addr),
-      .i_rd_data     (rd_data),
-      .o_meta_rd_en  (out_meta_rd_en),
-      .o_meta_rd_tag (out_meta_rd_tag),
-      .i_meta        (out_meta),
-      .o_chunk_valid (o_chunk_valid),
-      .i_chunk_ready (i_chunk_ready),
-      .o_chunk       (o_chunk),
-      .o_free_valid  (free_valid),
-      .o_free_tag    (free_tag),
-      .o_rel_valid   (o_rel_valid),
-      .o_rel_tag     (o_rel_tag),
-      .o_rel_job     (o_rel_job),
-      .o_rel_sc      (o_rel_sc)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_killed       (killed_r),
+      .i_entry_valid  (entry_valid_r),
+      .i_entry_done   (entry_done_r),
+      .i_entry_dead   (entry_dead_r),
+      .i_entry_eoj    (entry_eoj_r),
+      .i_entry_bad    (entry_bad_r),
+      .i_entry_job    (entry_job_r),
+      .i_entry_sc     (entry_sc_r),
+      .i_entry_nbeats (entry_nbeats_r),
+      .o_rd_en        (rd_en),
+      .o_rd_addr      (rd_addr),
+      .i_rd_data      (rd_data),
+      .o_meta_rd_en   (out_meta_rd_en),
+      .o_meta_rd_tag  (out_meta_rd_tag),
+      .i_meta         (out_meta),
+      .o_chunk_valid  (o_chunk_valid),
+      .i_chunk_ready  (i_chunk_ready),
+      .o_chunk        (o_chunk),
+      .o_free_valid   (free_valid),
+      .o_free_tag     (free_tag),
+      .o_rel_valid    (o_rel_valid),
+      .o_rel_tag      (o_rel_tag),
+      .o_rel_job      (o_rel_job),
+      .o_rel_sc       (o_rel_sc),
+      .o_rel_end_valid(o_rel_end_valid)
   );
 
   // ASSERTIONS

@@ -36,7 +36,8 @@ module jsd_rob_out
     output logic             o_rel_valid,
     output logic [ROB_W-1:0] o_rel_tag,
     output logic [JOB_W-1:0] o_rel_job,
-    output logic [NSC_W-1:0] o_rel_sc
+    output logic [NSC_W-1:0] o_rel_sc,
+    output logic             o_rel_end_valid  // an end marker has left
 );
 
   localparam int unsigned SLOTS = 4;
@@ -294,6 +295,7 @@ module jsd_rob_out
   logic                   out_is_chunk_r;
   logic                   out_frees_r;
   logic                   out_rel_r;
+  logic                   out_end_r;
   logic       [ROB_W-1:0] out_tag_r;
   logic       [JOB_W-1:0] out_job_r;
   logic       [NSC_W-1:0] out_sc_r;
@@ -365,6 +367,7 @@ module jsd_rob_out
       out_is_chunk_r <= item_chunk;
       out_frees_r    <= item_frees;
       out_rel_r      <= item_rel;
+      out_end_r      <= head_info.kind == KIND_END;
       out_tag_r      <= head_info.tag;
       out_job_r      <= head_info.job;
       out_sc_r       <= head_info.sc;
@@ -379,15 +382,18 @@ module jsd_rob_out
 
   // RELEASE REPORT
   logic             rel_valid_r;
+  logic             rel_end_valid_r;
   logic [ROB_W-1:0] rel_tag_r;
   logic [JOB_W-1:0] rel_job_r;
   logic [NSC_W-1:0] rel_sc_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rel_valid_r <= 1'b0;
+      rel_valid_r     <= 1'b0;
+      rel_end_valid_r <= 1'b0;
     end else begin
-      rel_valid_r <= out_done && out_rel_r;
+      rel_valid_r     <= out_done && out_rel_r;
+      rel_end_valid_r <= out_done && out_end_r;
     end
   end
 
@@ -401,6 +407,8 @@ module jsd_rob_out
   assign o_rel_tag   = rel_tag_r;
   assign o_rel_job   = rel_job_r;
   assign o_rel_sc    = rel_sc_r;
+
+  assign o_rel_end_valid = rel_end_valid_r;
 
   // ASSERTIONS
   a_chunk_held :
@@ -423,6 +431,13 @@ module jsd_rob_out
   a_head_meta_copy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       head_ready && head_info.kind == KIND_VECTOR |-> head_meta_r == slot_meta_r[slot_head_r]);
+
+  a_one_report :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_rel_valid && o_rel_end_valid));
+
+  a_end_frees :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      out_valid_r && out_end_r |-> out_is_chunk_r && out_frees_r && !out_rel_r);
 
   a_record_size :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

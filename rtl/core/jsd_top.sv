@@ -165,6 +165,7 @@ module jsd_top
   logic         [          ROB_W-1:0] rel_tag;
   logic         [          JOB_W-1:0] rel_job;
   logic         [          NSC_W-1:0] rel_sc;
+  logic                               rel_end_valid;
   logic                               chunk_valid;
   logic                               chunk_ready;
   jsd_chunk_t                         chunk;
@@ -514,6 +515,7 @@ module jsd_top
       .i_alloc_tag        (roballoc_tag),
       .i_rel_valid        (rel_valid),
       .i_rel_tag          (rel_tag),
+      .i_rel_end_valid    (rel_end_valid),
       .o_trc_disp_valid   (port_trc_disp_valid),
       .o_trc_disp_job     (o_trc_disp_job),
       .o_trc_disp_sc      (o_trc_disp_sc)
@@ -542,23 +544,24 @@ module jsd_top
   jsd_rob #(
       .ENGINES(ENGINES)
   ) u_rob (
-      .i_clk        (i_clk),
-      .i_rst_n      (rob_rst_n_r),
-      .i_killed     (killed),
-      .i_alloc_valid(roballoc_valid),
-      .o_alloc_ready(roballoc_ready),
-      .i_alloc      (roballoc),
-      .o_alloc_tag  (roballoc_tag),
-      .i_res_valid  (res_valid),
-      .o_res_ready  (res_ready),
-      .i_res        (res),
-      .o_chunk_valid(chunk_valid),
-      .i_chunk_ready(chunk_ready),
-      .o_chunk      (chunk),
-      .o_rel_valid  (rel_valid),
-      .o_rel_tag    (rel_tag),
-      .o_rel_job    (rel_job),
-      .o_rel_sc     (rel_sc)
+      .i_clk          (i_clk),
+      .i_rst_n        (rob_rst_n_r),
+      .i_killed       (killed),
+      .i_alloc_valid  (roballoc_valid),
+      .o_alloc_ready  (roballoc_ready),
+      .i_alloc        (roballoc),
+      .o_alloc_tag    (roballoc_tag),
+      .i_res_valid    (res_valid),
+      .o_res_ready    (res_ready),
+      .i_res          (res),
+      .o_chunk_valid  (chunk_valid),
+      .i_chunk_ready  (chunk_ready),
+      .o_chunk        (chunk),
+      .o_rel_valid    (rel_valid),
+      .o_rel_tag      (rel_tag),
+      .o_rel_job      (rel_job),
+      .o_rel_sc       (rel_sc),
+      .o_rel_end_valid(rel_end_valid)
   );
 
   assign o_trc_rel_job = rel_job;

@@ -71,6 +71,7 @@ module jsd_disp_drain_tb;
     .i_alloc_tag         ('0),
     .i_rel_valid         (1'b0),
     .i_rel_tag           ('0),
+    .i_rel_end_valid     (1'b0),
     .o_trc_disp_valid    (),
     .o_trc_disp_job      (),
     .o_trc_disp_sc       ()

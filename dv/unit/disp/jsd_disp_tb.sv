@@ -67,6 +67,7 @@ module jsd_disp_tb
   logic         [     ROB_W-1:0] alloc_tag = '0;
   logic                          rel_valid = 1'b0;
   logic         [     ROB_W-1:0] rel_tag = '0;
+  logic                          rel_end_valid = 1'b0;
   logic                          trc_valid;
   logic         [     JOB_W-1:0] trc_job;
   logic         [     NSC_W-1:0] trc_sc;
@@ -101,6 +102,7 @@ module jsd_disp_tb
       .i_alloc_tag        (alloc_tag),
       .i_rel_valid        (rel_valid),
       .i_rel_tag          (rel_tag),
+      .i_rel_end_valid    (rel_end_valid),
       .o_trc_disp_valid   (trc_valid),
       .o_trc_disp_job     (trc_job),
       .o_trc_disp_sc      (trc_sc)
@@ -524,6 +526,7 @@ module jsd_disp_tb
     forever
       @(posedge clk) begin
         rel_valid <= 1'b0;
+        rel_end_valid <= 1'b0;
         if (!rst_n) begin
           head_sent = 0;
         end else begin
@@ -538,9 +541,9 @@ module jsd_disp_tb
               if (head_sent >= rob_q[0].chunks) begin
                 automatic vec_c v = rob_q.pop_front();
                 if (v.hold_from) hold_start_req = 1'b1;
-                // the reorder buffer gives no release pulse for end markers
                 rel_valid <= !v.vr.eoj;
-                rel_tag   <= ROB_W'(v.tag);
+                rel_end_valid <= v.vr.eoj;
+                rel_tag <= ROB_W'(v.tag);
                 head_sent = 0;
                 released++;
                 // the vector leaves in the cycle the release is seen

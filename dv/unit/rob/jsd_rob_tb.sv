@@ -24,6 +24,7 @@ module jsd_rob_tb;
   logic         [     ROB_W-1:0] rel_tag;
   logic         [     JOB_W-1:0] rel_job;
   logic         [     NSC_W-1:0] rel_sc;
+  logic                          rel_end_valid;
 
   always #1 clk = ~clk;
 
@@ -46,7 +47,8 @@ module jsd_rob_tb;
       .o_rel_valid  (rel_valid),
       .o_rel_tag    (rel_tag),
       .o_rel_job    (rel_job),
-      .o_rel_sc     (rel_sc)
+      .o_rel_sc     (rel_sc),
+      .o_rel_end_valid(rel_end_valid)
   );
 
   // CASE FILES
@@ -206,6 +208,9 @@ module jsd_rob_tb;
   // no record of it may start three cycles or more after the kill.
   int   received;
   int   released;
+  int   ends_expected;  // end chunks of the case
+  int   ends_reported;
+  logic end_taken_q;  // an end chunk was taken in the last cycle
   int   errors;
   int   first_rel;
   int   last_rel;
@@ -245,12 +250,24 @@ module jsd_rob_tb;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      chunk_ready <= 1'b0;
-      received    <= 0;
-      released    <= 0;
-      errors      <= 0;
-      peak        <= 0;
+      chunk_ready   <= 1'b0;
+      received      <= 0;
+      released      <= 0;
+      ends_reported <= 0;
+      end_taken_q   <= 1'b0;
+      errors        <= 0;
+      peak          <= 0;
     end else begin
+      // every end chunk is reported in the next cycle, and never with a release
+      end_taken_q <= chunk_valid && chunk_ready && chunk.eoj;
+      if (rel_end_valid != end_taken_q || (rel_end_valid && rel_valid)) begin
+        $error("end report %0d with release %0d, an end chunk was %0staken in the cycle before",
+               rel_end_valid, rel_valid, end_taken_q ? "" : "not ");
+        errors <= errors + 1;
+      end
+      if (rel_end_valid) begin
+        ends_reported <= ends_reported + 1;
+      end
       chunk_ready <= ($urandom % 100) < ready_pct;
       if (int'(u_dut.count_r) > peak) begin
         peak <= int'(u_dut.count_r);
@@ -317,7 +334,14 @@ module jsd_rob_tb;
     @(negedge clk);
     rst_n  = 1'b1;
     cycles = 0;
-    while ((received < chunks || released < rels) && cycles < WATCHDOG) begin
+    ends_expected = 0;
+    for (int i = 0; i < chunks; i++) begin
+      if (chunk_mem[i].eoj) begin
+        ends_expected++;
+      end
+    end
+    while ((received < chunks || released < rels || ends_reported < ends_expected)
+           && cycles < WATCHDOG) begin
       @(posedge clk);
       cycles++;
       // Everything restarts after a reset, and the checks start over.
@@ -330,9 +354,9 @@ module jsd_rob_tb;
       end
     end
     repeat (100) @(posedge clk);
-    if (received != chunks || released != rels) begin
-      $error("watchdog: %0d of %0d chunks, %0d of %0d releases after %0d cycles", received, chunks,
-             released, rels, cycles);
+    if (received != chunks || released != rels || ends_reported != ends_expected) begin
+      $error("watchdog: %0d of %0d chunks, %0d of %0d releases, %0d of %0d end reports after %0d cycles",
+             received, chunks, released, rels, ends_reported, ends_expected, cycles);
     end else if (errors != 0) begin
       $error("%0d mismatches", errors);
     end else if (min_rate != 0 && (rels - 1) * 1000 < min_rate * (last_rel - first_rel)) begin
@@ -341,8 +365,8 @@ module jsd_rob_tb;
     end else if (want_full != 0 && peak != int'(ROB_DEPTH)) begin
       $error("peak occupancy %0d, the test needs a full buffer", peak);
     end else begin
-      $display("jsd_rob: %0d entries, %0d beats, %0d chunks, %0d releases, %0d cycles, peak %0d",
-               allocs, results, chunks, rels, cycles, peak);
+      $display("jsd_rob: %0d entries, %0d beats, %0d chunks, %0d releases, %0d end reports, %0d cycles, peak %0d",
+               allocs, results, chunks, rels, ends_reported, cycles, peak);
       if (rels > 1) begin
         $display("jsd_rob: %0d releases per 1000 cycles",
                  (rels - 1) * 1000 / (last_rel - first_rel + 1));
