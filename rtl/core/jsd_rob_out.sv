@@ -295,7 +295,6 @@ module jsd_rob_out
   logic                   out_is_chunk_r;
   logic                   out_frees_r;
   logic                   out_rel_r;
-  logic                   out_end_r;
   logic       [ROB_W-1:0] out_tag_r;
   logic       [JOB_W-1:0] out_job_r;
   logic       [NSC_W-1:0] out_sc_r;
@@ -367,7 +366,6 @@ module jsd_rob_out
       out_is_chunk_r <= item_chunk;
       out_frees_r    <= item_frees;
       out_rel_r      <= item_rel;
-      out_end_r      <= head_info.kind == KIND_END;
       out_tag_r      <= head_info.tag;
       out_job_r      <= head_info.job;
       out_sc_r       <= head_info.sc;
@@ -393,7 +391,7 @@ module jsd_rob_out
       rel_end_valid_r <= 1'b0;
     end else begin
       rel_valid_r     <= out_done && out_rel_r;
-      rel_end_valid_r <= out_done && out_end_r;
+      rel_end_valid_r <= out_done && out_chunk_r.eoj;
     end
   end
 
@@ -437,7 +435,7 @@ module jsd_rob_out
 
   a_end_frees :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      out_valid_r && out_end_r |-> out_is_chunk_r && out_frees_r && !out_rel_r);
+      out_valid_r && out_chunk_r.eoj |-> out_is_chunk_r && out_frees_r && !out_rel_r);
 
   a_record_size :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
