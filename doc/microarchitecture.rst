@@ -432,8 +432,9 @@ for as long as it waits at the output, and the bound restarts from zero
 only when no entry and no marker is ahead of the head. The backlog test
 always applies, because every item in it reports its release. A run whose
 charge exceeds the head's deadline holds the head until enough of it has
-left. No hang follows: the largest charge of one item is 42 thirds of a
-cycle, under every deadline, and every counted item reports its release.
+left. No hang follows, because the largest charge of one item (42 thirds
+of a cycle in the mm build, 56 in the stream build) is under every
+deadline, and every counted item reports its release.
 
 An entry of a killed job is allocated without the check, because it
 produces no output, so it can leave after its own bound. A vector behind an
