@@ -71,6 +71,11 @@ module jsd_disp
   // chunk: it takes a place in the stream data mover's chunk queue, or a
   // cycle and a write-address place in the mm write engine.
   localparam int unsigned COST_END = COST_CHUNK;
+  // On a running output the mm write engine takes an end chunk in one cycle
+  // of its input, and the job's last partial beat that it pushes is already
+  // counted in the chunks of its records, because every region starts
+  // 16-byte aligned. The bound charges it that cycle only.
+  localparam int unsigned COST_END_RUN = OUT_BYTES < CHUNK_BYTES ? COST_CHUNK : 3;
   localparam int unsigned COST_ROW = 6;  // two cycles per row on the row port
   localparam int unsigned COST_SOFT = COST_CHUNK > COST_ROW ? COST_CHUNK : COST_ROW;
   localparam int unsigned MAX_CHUNKS = 7;  // largest count of the 3-bit chunk counter
@@ -421,9 +426,10 @@ module jsd_disp
   // Every allocation is an admission item, end markers included, and the
   // reorder buffer reports the release of each.
   jsd_disp_adm #(
-      .COST_W  (COST_W),
-      .COST_END(COST_END),
-      .TIME3_W (TIME3_W)
+      .COST_W      (COST_W),
+      .COST_END    (COST_END),
+      .COST_END_RUN(COST_END_RUN),
+      .TIME3_W     (TIME3_W)
   ) u_adm (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),

@@ -2,9 +2,10 @@
 module jsd_disp_adm
   import jsd_pkg::*;
 #(
-    parameter int unsigned COST_W   = 7,  // release time of one item, in thirds of a cycle
-    parameter int unsigned COST_END = 4,  // release time of an end marker
-    parameter int unsigned TIME3_W  = 16  // three times a cycle count
+    parameter int unsigned COST_W       = 7,  // release time of one item, in thirds of a cycle
+    parameter int unsigned COST_END     = 4,  // release time of an end marker
+    parameter int unsigned COST_END_RUN = 3,  // the same in the release bound
+    parameter int unsigned TIME3_W      = 16  // three times a cycle count
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -72,8 +73,8 @@ module jsd_disp_adm
   end
 
   // ENTRY TABLE
-  // The grant comes at least a cycle after the allocation of its tag, so its
-  // write of the unbounded flag is never older than the delayed clear.
+  // A vector can be granted in the cycle of its delayed clear, so the grant's
+  // write of the unbounded flag is placed last and wins.
   logic [ROB_DEPTH-1:0][COST_W-1:0] cost3_r;
   logic [ROB_DEPTH-1:0]             unbounded_r;
   logic [   COST_W-1:0]             rel_cost3;
@@ -150,10 +151,10 @@ module jsd_disp_adm
   logic [TIME3_W-1:0] alloc_out3;
 
   assign head_out3  = TIME3_W'(i_head_cost3);
-  assign alloc_out3 = TIME3_W'(i_alloc_cost3);
+  assign alloc_out3 = i_alloc_end ? TIME3_W'(COST_END_RUN) : TIME3_W'(i_alloc_cost3);
 
-  // One cycle of the bound from a given base. The grant adds the head, and
-  // a killed entry or an end marker adds its release time.
+  // One cycle of the bound from a given base. The grant adds the head, a
+  // killed entry its release time and an end marker COST_END_RUN.
   function automatic logic [TIME3_W-1:0] bound_step(
       logic [TIME3_W-1:0] base, logic [TIME3_W-1:0] peak_in, logic [TIME3_W-1:0] add);
     logic [TIME3_W-1:0] peak;
