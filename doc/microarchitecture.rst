@@ -383,19 +383,25 @@ The release time is what an entry costs at the output:
   build), and at least two cycles per soft result beat for the reorder
   buffer's row port;
 * one cycle for a killed entry;
-* one chunk for an end marker in both builds (``COST_END`` equal to
-  ``COST_CHUNK``), 4/3 cycle in the mm build and 8/3 in the stream build.
+* one chunk for an end marker in the backlog of both builds (``COST_END``
+  equal to ``COST_CHUNK``), 4/3 cycle in the mm build and 8/3 in the stream
+  build. The bound charges a marker ``COST_END_RUN``, one chunk in the
+  stream build and one cycle in the mm build.
 
-An end chunk costs what a data chunk costs on each output path:
+An end chunk holds back the items behind it on each output path:
 
 * The mm write engine takes at most one chunk per cycle from its input
   slice, and only with room in both the write-data queue and the
   write-address queue. An end chunk takes that cycle and one place in the
   write-address queue, and it pushes at most one write beat (the job's
-  partial last beat). At three write beats in four cycles it holds back the
-  chunks behind it by at most 4/3 cycle, like a data chunk.
+  partial last beat). Every region starts 16-byte aligned, so that beat is
+  already counted in the chunks of the job's records. On a running output
+  the end chunk therefore costs the one input cycle, which the bound
+  charges. After a hold it waits for room in both queues like a data chunk,
+  and the backlog charges it a whole chunk.
 * The stream data mover takes an end chunk into its 16-place chunk queue
-  like a data chunk, and gives it up once the byte buffer is empty.
+  like a data chunk, and gives it up once the byte buffer is empty. Both
+  counts charge it a whole chunk.
 
 In the stream build the argument is one of counts, not of single items. A
 marker's charge leaves the backlog when the marker enters the chunk queue,
@@ -426,8 +432,8 @@ apply there. No test builds this case.
 End markers are admission items like any other entry. Each one is counted
 in ``entries_r`` and adds its charge to the backlog and to the bound when it
 is allocated, and the reorder buffer's ``o_rel_end_valid`` takes it out of
-both counts. The charge is the constant ``COST_END``, so the release of a
-marker needs no lookup. A run of end markers therefore keeps the backlog up
+``entries_r`` and the backlog. The backlog charge is the constant
+``COST_END``, so the release of a marker needs no lookup. A run of end markers therefore keeps the backlog up
 for as long as it waits at the output, and the bound restarts from zero
 only when no entry and no marker is ahead of the head. The backlog test
 always applies, because every item in it reports its release. A run whose
@@ -591,6 +597,8 @@ port or parameter   unit                    change
                                             record's stored charge
 ``COST_END``        ``jsd_disp_adm``        new, the charge a marker release
                                             takes off
+``COST_END_RUN``    ``jsd_disp_adm``        new, a marker's charge in the
+                                            bound (3 in the mm build)
 ``END_CHARGED``,    ``jsd_disp_adm``        removed, with ``run_open_r``,
 ``CHARGE_W``                                ``carry_last_r``, ``carry_prev_r``
                                             and the backlog waiver
@@ -614,6 +622,26 @@ missed by -91.3 ps from ``head_vrec_r`` into ``bound3_r``. The prepared
 search end is therefore made zero for an unbounded vector when the record
 moves to the head (``prep_of``), which takes the mux on the head's
 unbounded bit off that path.
+
+``jsd_disp`` now meets the clock alone in both builds (``make synth-units
+UNIT=jsd_disp``, with ``VARIANT=stream`` for the stream build):
+
+========== ================== ================== ==================
+build      cells              registers          worst slack (ps)
+========== ================== ================== ==================
+mm         30,097 (30,163)    8,737 (8,714)      +108.9 (-75.3)
+stream     29,529 (30,595)    8,596 (8,874)      +35.7 (-185.4)
+========== ================== ================== ==================
+
+The figures in parentheses are those of the 1.1 RTL. The worst path of
+both builds is now in the context arbiter (``u_ctx_arb.mask_r``). The
+admission's own endpoints meet by at least +268 ps (``bound3_r``, from the
+head's record). ``jsd_rob`` meets alone by +16.5 ps with 74,648 cells and
+14,351 registers, the same in both builds, against +112.2 ps with 74,780
+cells on the 1.1 RTL. Its worst path is still ``i_chunk_ready`` into
+``u_out.out_chunk_r`` through the load enable of the output register.
+The end-marker report adds one load to that enable's first gate, and the
+synthesis built the path two cells deeper (18 against 16).
 
 End markers ahead of the head were not followed before. In the stream
 build the backlog test was dropped with no entry ahead, and the bound that
@@ -663,7 +691,19 @@ Charging end markers in the mm build as well cost one of the 48 vectors in
 flight that ``top_result_bus_8x8`` and ``top_result_bus_hold_b`` require,
 since 48 records of 12 cycles fill the 576 cycles of budget 128 exactly.
 That was while the charge of a marker stayed in the backlog until the entry
-allocated after it had left.
+allocated after it had left. It happened again with the release report when
+the mm bound charged a marker a whole chunk. In ``top_result_bus_8x8`` the
+4/3 cycle of the end marker of the first budget-128 job stayed in the
+running bound through all of the second budget-8 job, whose grants the
+bound paced at exactly their deadline, so they came two cycles later. The
+48th vector of the second budget-128 job was then granted in the cycle of
+that job's first release, and 47 were in flight. We traced this with a
+probe bound into ``jsd_disp``, which is not part of the project. The mm
+bound now charges a marker the one input cycle that it costs on a running
+output, and the test has 48 vectors in flight again. The backlog keeps the whole chunk, which
+``unit_disp_end_hold_mm`` needs: with one cycle there it fails at 80 cycles
+against 68, because its model of the write data path gives an end chunk an
+output cycle like a data chunk.
 
 The backlog used to carry at most three markers of a run (several bad
 jobs, or jobs killed before any of their vectors, in a row), while the
