@@ -657,7 +657,9 @@ the stream test has 3 vectors late, the worst 81 cycles against 68
 late, the worst 91 cycles against 68 (``make test TESTS=unit_disp_end_hold_mm``).
 In the stream test, runs of 25, 30 and 40 met the bound (at most 46, 51 and
 61 cycles), because the end chunk of a bad job leaves the data mover in
-about a cycle once the data ahead of it has gone.
+about a cycle once the data ahead of it has gone. With the release report
+both tests pass, and the worst vector behind a run takes 33 cycles in the
+stream test and 63 in the mm test, against 68.
 
 End markers were not charged before, and the stream build missed the bound
 after the output had been held (``stream_result_bus_hold_gap`` and
