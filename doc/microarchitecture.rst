@@ -707,6 +707,16 @@ output, and the test has 48 vectors in flight again. The backlog keeps the whole
 against 68, because its model of the write data path gives an end chunk an
 output cycle like a data chunk.
 
+On the RTL with the release report, ``top_util_4x4_16`` measures 94.6%
+engine utilization and ``stream_util_4x4_16`` 70.8% (listed as known), as
+before. ``top_result_bus_8x8`` and ``top_result_bus_hold_b`` reach 48
+vectors in flight, and every ``result_bus_hold`` test of both lists passes,
+but for
+``stream_result_bus_hold_end_run_long``, which still does not reach its
+case (no first vector behind a run of three or more). ``top_abort_full``
+and ``top_rob_full_unbounded`` fill the reorder buffer and pass with the
+assertions of the late release.
+
 The backlog used to carry at most three markers of a run (several bad
 jobs, or jobs killed before any of their vectors, in a row), while the
 bound charged all of them. After a stall the chunk queue of the stream data
