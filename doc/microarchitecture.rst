@@ -149,6 +149,32 @@ that job is waiting, and passes it on in the cycle after the error has
 left. Retirements still leave in ring order, at most one per cycle, and
 two cycles after the write engine has taken the last response.
 
+Release report
+~~~~~~~~~~~~~~
+
+``jsd_rob_out`` reports every entry that leaves, so that the admission of
+``jsd_disp`` can follow what is still waiting at the output. Both pulses
+are registered and come in the cycle after the item has left the output
+register (the data mover took the last chunk, or the item had no chunk).
+The output register passes one item per cycle, so the two are never high
+together.
+
+=================== ========= =========================================
+port                width     meaning
+=================== ========= =========================================
+``o_rel_valid``     1         a vector or killed entry has left
+``o_rel_tag``       ``ROB_W`` its tag
+``o_rel_end_valid`` 1         an end marker has left (new)
+=================== ========= =========================================
+
+An end marker leaves with its end chunk, and ``o_rel_end_valid`` is the
+only trace of it, since it has no tag that the admission looks up.
+``o_rel_valid`` keeps its meaning, so the release trace of ``jsd_top`` and
+its count of unreleased vectors do not change. The entry is freed for
+allocation one cycle before its report (``o_free_valid`` at the output
+register), and ``jsd_rob`` can hand the tag out again in the cycle of the
+report.
+
 Read landing buffer
 -------------------
 
@@ -357,30 +383,283 @@ The release time is what an entry costs at the output:
   build), and at least two cycles per soft result beat for the reorder
   buffer's row port;
 * one cycle for a killed entry;
-* in the stream build, 8/3 cycle for an end marker, because the end chunk
-  takes a place in the data mover's chunk queue like a data chunk. The mm
-  write engine takes an end chunk without a write beat, and it is not
-  charged there.
+* one chunk for an end marker in the backlog of both builds (``COST_END``
+  equal to ``COST_CHUNK``), 4/3 cycle in the mm build and 8/3 in the stream
+  build. The bound charges a marker ``COST_END_RUN``, one chunk in the
+  stream build and one cycle in the mm build.
 
-End markers take a reorder-buffer entry, but the reorder buffer reports no
-release for them, so the admission does not count them as entries. In the
-stream build an end marker moves the bound when it is allocated. In the
-backlog its cost is carried by the entry allocated after it, which is
-released after it. Every marker of a run is carried this way, up to 63,
-which is the most that can wait in the reorder buffer ahead of one record.
+An end chunk holds back the items behind it on each output path:
 
-Because a run gives no release, it can still be waiting when no entry is
-ahead of the head. While the head, or the youngest entry, has markers
-right ahead of it, the bound therefore keeps running instead of restarting
-from zero. With no entry ahead the backlog test is dropped in the stream
-build, since no release can bring it down any more, and a run whose charge
-exceeds the head's deadline would otherwise hold the head for ever. The
-bound, which charges every marker, then decides alone. It falls during an
-output hold, so a run that long is not covered after one.
+* The mm write engine takes at most one chunk per cycle from its input
+  slice, and only with room in both the write-data queue and the
+  write-address queue. An end chunk takes that cycle and one place in the
+  write-address queue, and it pushes at most one write beat (the job's
+  partial last beat). Every region starts 16-byte aligned, so that beat is
+  already counted in the chunks of the job's records. On a running output
+  the end chunk therefore costs the one input cycle, which the bound
+  charges. After a hold it waits for room in both queues like a data chunk,
+  and the backlog charges it a whole chunk.
+* The stream data mover takes an end chunk into its 16-place chunk queue
+  like a data chunk, and gives it up once the byte buffer is empty. Both
+  counts charge it a whole chunk.
+
+In the stream build the argument is one of counts, not of single items. A
+marker's charge leaves the backlog when the marker enters the chunk queue,
+and its real cost comes later, when it leaves the queue and frees a place
+for the item behind it. Every item that enters the queue was charged at
+least 8/3 cycle. We worked the queue through on the model of
+``jsd_sif_out`` in the dispatcher's testbench. The beats of the data chunks
+pass at the port's rate whatever the queue holds, and a marker adds at most
+two cycles without a beat: one for its retirement item in the slice, and
+one while the next data chunk enters the byte buffer that the marker waited
+to see empty. That is under its charge of 8/3 cycle, so the queue frees its
+places at least as fast as the backlog assumes, whatever mix of data chunks
+and markers it holds.
+
+The mm charge holds only while write responses return. For a bad or killed
+job with no data, the end chunk's write-address entry is popped only while
+no address waits and the response queue has room, and its response entry
+waits behind the response of every write burst ahead of it. If the response
+of a live job's last burst is held and a run of 60 bad jobs follows, about
+37 end chunks pass (31 places of the response queue, 4 of the write-address
+queue and 2 of the input slice), counted by reading ``jsd_dma_wr``. The
+other 23 wait for that response, and a budget-1 vector admitted behind them
+can leave late once the response has been held for more than about 35
+cycles. The interface specification (Ordering and timing) counts a held
+write response as a held cycle of the output path, so the bound does not
+apply there. No test builds this case.
+
+End markers are admission items like any other entry. Each one is counted
+in ``entries_r`` and adds its charge to the backlog and to the bound when it
+is allocated, and the reorder buffer's ``o_rel_end_valid`` takes it out of
+``entries_r`` and the backlog. The backlog charge is the constant
+``COST_END``, so the release of a marker needs no lookup. A run of end markers therefore keeps the backlog up
+for as long as it waits at the output, and the bound restarts from zero
+only when no entry and no marker is ahead of the head. The backlog test
+always applies, because every item in it reports its release. A run whose
+charge exceeds the head's deadline holds the head until enough of it has
+left. No hang follows, because the largest charge of one item (42 thirds
+of a cycle in the mm build, 56 in the stream build) is under every
+deadline, and every counted item reports its release.
 
 An entry of a killed job is allocated without the check, because it
 produces no output, so it can leave after its own bound. A vector behind an
 unreleased unbounded one waits for its release.
+
+Admission pipeline
+~~~~~~~~~~~~~~~~~~
+
+The release time of an entry is worked out in ``jsd_disp_intake`` when its
+record is pushed into the waiting queue (``cost3_of``), and it is stored in
+the record. Because a marker is charged as an item of its own, the release
+time is also the record's backlog charge, and the queue output feeds the
+allocation flop ``alloc_cost3_r`` with no arithmetic. The count of markers
+ahead of a record (``ends``), the add at the queue output and the second
+copy of the charge (``o_wait_backlog3``, ``alloc_out3_r`` and
+``i_alloc_out3``) are removed, and ``CHARGE_W`` becomes ``COST_W``.
+
+Every allocation reaches ``jsd_disp_adm`` on ``i_alloc_valid``, end
+markers included. ``i_alloc_end`` marks an end marker and ``i_alloc_live``
+a vector to be searched, and ``i_end_valid`` is removed. A release report
+is either pulse of the reorder buffer (``i_rel_valid`` with ``i_rel_tag``,
+or ``i_rel_end_valid``).
+
+``jsd_disp_adm`` keeps the charge and the unbounded flag of every tag in a
+64-entry table (``cost3_r``, ``unbounded_r``). A release is applied one
+cycle after its report, so the table is read at the registered tag
+``rel_tag_r`` and not at ``i_rel_tag``. The table write of an allocation is
+delayed by one cycle for the same reason, because the reorder buffer can
+hand out the tag of an entry again in the cycle its release is reported,
+and the delayed read must still see the old entry. The first report of a
+tag comes at least four cycles after its allocation, because an entry
+passes the read stage and the output register of ``jsd_rob_out`` before it
+leaves, so it always follows the delayed write. A vector can be granted in
+the cycle after its allocation. The grant's write of ``unbounded_r``
+therefore comes after the delayed clear in the same cycle and wins. For a
+report or an allocation in cycle t:
+
+========================= ============================= =====================
+event in cycle t          update                        seen by the check
+========================= ============================= =====================
+allocation (any item)     ``backlog_r``, ``entries_r``  t+1
+                          and ``bound3_r`` at the end
+                          of t
+allocation (table)        ``cost3_r[tag]`` and clear of t+2
+                          ``unbounded_r[tag]`` at the
+                          end of t+1
+                          (``alloc_write_r``,
+                          ``alloc_tag_r``,
+                          ``alloc_charge3_r``)
+release report            ``rel_valid_r``,              --
+                          ``rel_tag_r`` and
+                          ``rel_end_valid_r`` at the
+                          end of t
+applied release           table read at ``rel_tag_r``   t+2
+                          in t+1, ``backlog_r``,
+                          ``entries_r`` and
+                          ``unbounded_count_r`` at the
+                          end of t+1
+grant                     ``bound3_r``,                 t+1
+                          ``unbounded_count_r`` and
+                          ``unbounded_r[tag]`` at the
+                          end of t
+========================= ============================= =====================
+
+The check in cycle t reads only flops (``backlog_r``, ``entries_r``,
+``unbounded_count_r``, ``bound3_r``) and the head's prepared values. The
+report valids (``rel_valid_r`` and ``rel_end_valid_r``, in ``jsd_rob_out``
+and again in ``jsd_disp_adm``) and the delayed-write valid
+(``alloc_write_r``) are reset. ``rel_tag_r``, ``alloc_tag_r`` and
+``alloc_charge3_r`` are not, and they are read only under those valids.
+
+The bound stays safe. Every charge is added in the cycle of its
+allocation, as before, and every release is taken off at the end of the
+cycle after its report, which itself comes a cycle after the item has left
+the output register. An item that leaves in cycle t is therefore still
+counted in t+1 and t+2. Items can leave the output register in
+back-to-back cycles, so the backlog can hold the charges of two items that
+have left, each for up to two cycles, on top of the charges of the items
+that have not. ``entries_r`` and ``unbounded_count_r`` are over by the same
+two items at most, so the bound restarts up to two cycles later and never
+earlier. The late release can hold a grant back by up to two cycles, and
+it never admits a vector that the exact counts would refuse.
+
+Since the reorder buffer hands out the entry of an item that has left
+before its release is applied, ``entries_r`` can exceed the 64 entries by
+one. With 64 items held, the head leaves in cycle t, its tag is allocated
+again in t+1 and its release is applied at the end of t+2, so
+``entries_r`` reads 65 in t+2. It cannot read 66, because an allocation
+in the cycle after a release needs the count of the reorder buffer to have
+been below 64 before it.
+
+Assertions added or changed:
+
+============================== ================= ==============================
+assertion                      unit              check
+============================== ================= ==============================
+``a_entries_bound``            ``jsd_disp_adm``  ``entries_r`` at most
+                                                 ``ROB_DEPTH`` + 1
+``a_release_needs_entry``      ``jsd_disp_adm``  a registered report finds
+                                                 ``entries_r`` above zero
+``a_backlog_covers_release``   ``jsd_disp_adm``  a registered report finds
+                                                 ``backlog_r`` at least the
+                                                 charge it takes off
+``a_release_one``              ``jsd_disp_adm``  ``i_rel_valid`` and
+                                                 ``i_rel_end_valid`` are never
+                                                 high together (new)
+``a_end_cost``                 ``jsd_disp_adm``  an allocated end marker
+                                                 carries ``COST_END`` (new)
+``a_shadow_backlog``           ``jsd_disp_adm``  simulation only: a queue of
+                                                 the charges in allocation
+                                                 order gives ``backlog_r``,
+                                                 ``entries_r`` and
+                                                 ``unbounded_count_r`` one
+                                                 cycle behind the reports
+                                                 (new)
+``a_release_kind``             ``jsd_disp_adm``  simulation only: each report
+                                                 is of the kind and tag of the
+                                                 oldest item in that queue, so
+                                                 marker releases never
+                                                 outnumber marker allocations
+                                                 (new)
+``a_alloc_kept_matches_head``  ``jsd_disp``      ``alloc_cost3_r`` and
+                                                 ``alloc_live_r`` match the
+                                                 queue head
+``a_rob_end_report``           ``jsd_rob_check`` ``o_rel_end_valid`` comes
+                                                 exactly in the cycle after
+                                                 each end chunk is taken (new)
+============================== ================= ==============================
+
+``a_end_charged`` of ``jsd_disp``, ``a_alloc_cost_own`` and
+``a_end_not_entry`` of ``jsd_disp_adm`` and ``a_end_no_backlog`` of
+``jsd_disp_intake`` are removed. The first would fail in the mm build,
+where a marker now has a charge of its own, and the others hold by
+construction once a marker is an item with one charge.
+
+Ports and parameters added or changed:
+
+=================== ======================= ===================================
+port or parameter   unit                    change
+=================== ======================= ===================================
+``o_rel_end_valid`` ``jsd_rob_out``,        new, one pulse per end marker that
+                    ``jsd_rob``             has left
+``i_rel_end_valid`` ``jsd_disp``,           new, wired from ``jsd_rob`` in
+                    ``jsd_disp_adm``        ``jsd_top`` (``rel_end_valid``)
+``i_alloc_end``     ``jsd_disp_adm``        new, the allocation is an end
+                                            marker
+``i_end_valid``     ``jsd_disp_adm``        removed, markers come on
+                                            ``i_alloc_valid``
+``i_alloc_out3``    ``jsd_disp_adm``        removed, ``i_alloc_cost3`` is the
+                                            item's own charge
+``i_alloc_cost3``,  ``jsd_disp_adm``        ``COST_W`` wide
+``i_behind_cost3``
+``o_wait_backlog3`` ``jsd_disp_intake``     removed, ``o_wait_cost3`` is the
+                                            record's stored charge
+``COST_END``        ``jsd_disp_adm``        new, the charge a marker release
+                                            takes off
+``COST_END_RUN``    ``jsd_disp_adm``        new, a marker's charge in the
+                                            bound (3 in the mm build)
+``END_CHARGED``,    ``jsd_disp_adm``        removed, with ``run_open_r``,
+``CHARGE_W``                                ``carry_last_r``, ``carry_prev_r``
+                                            and the backlog waiver
+``ENDS_W``,         ``jsd_disp_intake``     removed
+``CHARGE_W``
+=================== ======================= ===================================
+
+Besides the RTL of ``jsd_rob_out``, ``jsd_rob``, ``jsd_disp``,
+``jsd_disp_adm``, ``jsd_disp_intake`` and the wiring of ``jsd_top``, the
+change reaches everything that drives these ports: the dispatcher's
+testbenches (``jsd_disp_tb``, ``jsd_disp_drain_tb``), the reorder buffer's
+testbench (``jsd_rob_tb``), the formal harnesses of both units
+(``jsd_disp_formal``, ``jsd_rob_formal``, ``jsd_rob_check``), and in the
+design review note N5 and the reset table of ``jsd_disp_adm``.
+
+The path from ``i_rel_tag`` through the table into ``backlog_r``, on which
+``jsd_disp`` missed the clock alone in synthesis (-75.3 ps in the mm build
+and -185.4 ps in the stream build, ``make synth-units UNIT=jsd_disp``),
+now starts at ``rel_tag_r``. The full synthesis of the stream build also
+missed by -91.3 ps from ``head_vrec_r`` into ``bound3_r``. The prepared
+search end is therefore made zero for an unbounded vector when the record
+moves to the head (``prep_of``), which takes the mux on the head's
+unbounded bit off that path.
+
+``jsd_disp`` now meets the clock alone in both builds (``make synth-units
+UNIT=jsd_disp``, with ``VARIANT=stream`` for the stream build):
+
+========== ================== ================== ==================
+build      cells              registers          worst slack (ps)
+========== ================== ================== ==================
+mm         30,097 (30,163)    8,737 (8,714)      +108.9 (-75.3)
+stream     29,529 (30,595)    8,596 (8,874)      +35.7 (-185.4)
+========== ================== ================== ==================
+
+The figures in parentheses are those of the 1.1 RTL. The worst path of
+both builds is now in the context arbiter (``u_ctx_arb.mask_r``). The
+admission's own endpoints meet by at least +268 ps (``bound3_r``, from the
+head's record). ``jsd_rob`` meets alone by +16.5 ps with 74,648 cells and
+14,351 registers, the same in both builds, against +112.2 ps with 74,780
+cells on the 1.1 RTL. Its worst path is still ``i_chunk_ready`` into
+``u_out.out_chunk_r`` through the load enable of the output register.
+The end-marker report adds one load to that enable's first gate, and the
+synthesis built the path two cells deeper (18 against 16).
+
+End markers ahead of the head were not followed before. In the stream
+build the backlog test was dropped with no entry ahead, and the bound that
+charged the markers fell while the output was held. In the mm build the
+markers were not charged at all. ``unit_disp_end_hold`` (``SCENARIO=7``,
+``OUT_BYTES=8``, ``END_RUN=60``) and ``unit_disp_end_hold_mm``
+(``SCENARIO=7``, ``END_RUN=60``) hold the output from the release of the
+second-last vector of a live job at budget 8 until a run of 60 bad jobs
+has been allocated and the first vector of the next job, 1x1 4096-QAM at
+budget 1, waits at the head. On the admission without the release report
+the stream test has 3 vectors late, the worst 81 cycles against 68
+(``make test VARIANT=stream TESTS=unit_disp_end_hold``), and the mm test 12
+late, the worst 91 cycles against 68 (``make test TESTS=unit_disp_end_hold_mm``).
+In the stream test, runs of 25, 30 and 40 met the bound (at most 46, 51 and
+61 cycles), because the end chunk of a bad job leaves the data mover in
+about a cycle once the data ahead of it has gone. With the release report
+both tests pass, and the worst vector behind a run takes 33 cycles in the
+stream test and 63 in the mm test, against 68.
 
 End markers were not charged before, and the stream build missed the bound
 after the output had been held (``stream_result_bus_hold_gap`` and
@@ -413,6 +692,30 @@ and with the new one its worst vector takes 94 cycles.
 Charging end markers in the mm build as well cost one of the 48 vectors in
 flight that ``top_result_bus_8x8`` and ``top_result_bus_hold_b`` require,
 since 48 records of 12 cycles fill the 576 cycles of budget 128 exactly.
+That was while the charge of a marker stayed in the backlog until the entry
+allocated after it had left. It happened again with the release report when
+the mm bound charged a marker a whole chunk. In ``top_result_bus_8x8`` the
+4/3 cycle of the end marker of the first budget-128 job stayed in the
+running bound through all of the second budget-8 job, whose grants the
+bound paced at exactly their deadline, so they came two cycles later. The
+48th vector of the second budget-128 job was then granted in the cycle of
+that job's first release, and 47 were in flight. We traced this with a
+probe bound into ``jsd_disp``, which is not part of the project. The mm
+bound now charges a marker the one input cycle that it costs on a running
+output, and the test has 48 vectors in flight again. The backlog keeps the whole chunk, which
+``unit_disp_end_hold_mm`` needs: with one cycle there it fails at 80 cycles
+against 68, because its model of the write data path gives an end chunk an
+output cycle like a data chunk.
+
+On the RTL with the release report, ``top_util_4x4_16`` measures 94.6%
+engine utilization and ``stream_util_4x4_16`` 70.8% (listed as known), as
+before. ``top_result_bus_8x8`` and ``top_result_bus_hold_b`` reach 48
+vectors in flight, and every ``result_bus_hold`` test of both lists passes,
+but for
+``stream_result_bus_hold_end_run_long``, which still does not reach its
+case (no first vector behind a run of three or more). ``top_abort_full``
+and ``top_rob_full_unbounded`` fill the reorder buffer and pass with the
+assertions of the late release.
 
 The backlog used to carry at most three markers of a run (several bad
 jobs, or jobs killed before any of their vectors, in a row), while the
