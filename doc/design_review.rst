@@ -644,7 +644,10 @@ Admission release pipeline
 The release report of end markers, the charge of every marker as an item of
 its own and the one-cycle-late release in the admission of ``jsd_disp``
 were reviewed against the requirements and the microarchitecture document,
-before the RTL was written.
+before the RTL was written (rows AR1 and AR2). The one-cycle charge of an
+end marker in the mm release bound was added after the RTL, when the whole
+chunk cost one of the 48 vectors in flight in ``top_result_bus_8x8``, and
+was reviewed on its own by reading the RTL (row AR3).
 
 .. list-table::
    :header-rows: 1
@@ -654,7 +657,7 @@ before the RTL was written.
      - Severity
      - Fix
      - Cover
-   * - D1. The reorder buffer is full with 64 items, end markers counted.
+   * - AR1. The reorder buffer is full with 64 items, end markers counted.
        The head leaves in cycle t, its tag is allocated again in t+1, and
        the release is applied only at the end of t+2, so ``entries_r``
        reads 65 in t+2 and ``a_entries_bound`` (at most 64) fails.
@@ -667,18 +670,37 @@ before the RTL was written.
      - ``top_abort_full`` and ``top_rob_full_unbounded`` fill the reorder
        buffer, and every dispatcher and top-level test runs the
        assertions.
-   * - D2. mm build: the response of a live job's last write burst is held,
-       and a run of 60 bad jobs follows. About 37 end chunks pass the
-       response and write-address queues and 23 wait for the response, so a
-       budget-1 vector admitted behind them can leave late once the hold
-       lasts more than about 35 cycles.
-     - low
-     - None in the RTL. The microarchitecture document and the interface
-       specification (Ordering and timing) say that the mm charge of an
-       end marker holds while write responses return, and that a held
-       response counts as a held cycle of the output path.
-     - No test builds it. ``unit_disp_end_hold_mm`` models the write data
-       path only.
+   * - AR2. mm build: the response of a live job's last write burst is
+       held, and a run of 60 bad jobs follows. About 37 end chunks would
+       pass the response and write-address queues and 23 wait for the
+       response, so a budget-1 vector admitted behind them could leave late
+       once the hold lasts more than about 35 cycles.
+     - none at the top level
+     - None in the RTL. A second review found that the case cannot be built
+       through the block's ports. The mover launches no job while one is
+       four jobs behind, and its write engine's pointer moves only on an end
+       chunk, so at most three unreleased end markers are ever ahead of a
+       head vector. The launcher also takes about 22 cycles per descriptor,
+       so 37 passing markers would need a hold of about 800 cycles. A
+       vector dispatched during a hold meets the held stretch, which the
+       specification (Ordering and timing) exempts.
+     - No test builds it. ``unit_disp_end_hold_mm`` drives 60 markers ahead
+       of the head at the dispatcher's ports, which the top level cannot
+       do, and charges an end chunk an output slot.
+   * - AR3. mm build, with an end marker charged one cycle in the running
+       release bound (the backlog keeps the whole chunk). Vector V searches
+       up to its budget, bad jobs J2 and J3 follow, and the first vector of
+       J4 waits at the head. Runs of markers behind a held write response
+       were considered too.
+     - none
+     - None needed. A bad job's end chunk takes one input cycle and one
+       address-issue cycle and no write-data place. A live job's partial
+       last beat is already counted in its records' chunks, because regions
+       start 16-byte aligned (an unaligned region makes the job bad). At
+       most three unreleased markers are ahead of any head, as in AR2. This
+       row was reviewed by reading the RTL after the charge was changed.
+     - No test builds the three-marker case. ``top_result_bus_8x8`` and
+       ``unit_disp_end_hold_mm`` cover the charge in part.
 
 Registers without reset
 -----------------------

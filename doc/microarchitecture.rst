@@ -427,7 +427,11 @@ other 23 wait for that response, and a budget-1 vector admitted behind them
 can leave late once the response has been held for more than about 35
 cycles. The interface specification (Ordering and timing) counts a held
 write response as a held cycle of the output path, so the bound does not
-apply there. No test builds this case.
+apply there. At the block's ports the case cannot be built at all. The mover
+launches no job while one is four jobs behind, and the write engine's
+pointer moves only on an end chunk, so at most three unreleased end markers
+are ahead of any head vector (design review, Admission release pipeline,
+rows AR2 and AR3). No test builds the case.
 
 End markers are admission items like any other entry. Each one is counted
 in ``entries_r`` and adds its charge to the backlog and to the bound when it
