@@ -74,7 +74,8 @@ S2     Residuals of both dimensions, as e, e + 8 and 8 - e (three trees
        b and diagonal. Child partial sums P - R[l][k] x of the rows below
        the level (one carry-save tree per component, without its final
        add). Child u (one tree per component). ``jsd_pen``: the visited
-       level's next state for both outcomes of the compare, and the open
+       level's next state for the four outcomes of the two compares, with
+       the probe state after each, and the open
        mask and highest-set search of the level above, which give the
        in-phase rank of its next pair. ``jsd_llr``: λ̄ of
        the context, masked, and the first two levels of both maxima (96 to
@@ -94,8 +95,8 @@ S4     s = T + d_I + d_Q, compared with every part of both radii (one tree
        and a 7-bit increment). Turn registers, path, parent metric and
        context state by the outcome. ``jsd_pen``: quadrature ranks and
        zig-zag levels of the candidates for both outcomes of the pair and
-       of the probe, the level's new state with the probe's cut, entry of
-       the child. ``jsd_llr``: leaf decision.
+       of the probe, the level's new state picked from four states
+       carried from S2, entry of the child. ``jsd_llr``: leaf decision.
 S5     λ̄ of every bit after a leaf, compared with Tc and with the clip
        level at once. This stage overlaps S1 of the next turn of the same
        context, which reads no λ̄.
@@ -150,8 +151,9 @@ The stages come to about two adds as follows.
   with a copy of T of their own, and run beside the pair's. The next pair
   of the visited level is picked from four variants: the probe's outcome
   picks the two of its cut, and the pair's outcome makes the last select,
-  so its path has the same depth as without the probe. The estimate's shift and increment are
-  narrow.
+  so its path has the same depth as without the probe. The level's new
+  state is picked by the same two compares from registers, and S4 reads no
+  level state. The estimate's shift and increment are narrow.
 * S5: every λ̄ of the context is compared with Tc and with the clip level
   in parallel, and Tc and the old λ_ML are clipped apart, so the new value
   is one select among clipped values and no compare waits for another.
@@ -284,8 +286,9 @@ in an assertion that the S3 rank equals it.
 
 The state of the levels above the visited one cannot change between S1 and
 S4, since only S4 of the same context writes it. This includes the probe
-phase, bounds and cuts of every level. The visited level's state
-is likewise fixed from S1 to S4.
+phase, bounds and cuts of every level. The visited level's state is
+likewise fixed from S1 to S4, and the pen's state write relies on it (see
+State write under Look-ahead in the enumerator).
 
 A backtrack over several levels needs no extra turn. The levels between
 the visited one and the next level up with pairs left have their flags
@@ -795,14 +798,194 @@ rank, one mask of the current diagonal with them, and the masks of the next
 diagonal inside the old and the new cuts. A visit without a probe gives
 variants 2 and 3 equal to 0 and 1, which the pen asserts.
 
-The state written in S4 still comes from the stored level and the outcome
-ports, so a checker can apply an outcome in the selection cycle as before.
-The four variants of the step and both outcomes of the bisection are formed
-there from the stored level, and the two compares pick among them last.
 Before the look-ahead the removal entered the alive mask ahead of the
 staircase step, so the compare passed a 64-bit OR and the step's selects on
-its way into the level state. It now passes one 4-to-1 select, which is
-aimed at the miss of that path in the full build (see Synthesis).
+its way into the level state. It now passes one 4-to-1 select.
+
+State write
+~~~~~~~~~~~
+
+The visited level's new state is formed in S2 together with the four
+variants and carried to S4 in registers, so S4 reads no level state. The two
+compares pick one of the four carried states by the index {probe cut made,
+pair removed}, which also picks the next pair, and the state is written at
+``{i_upd_ctx, i_upd_level}``.
+
+* S1 reads the visited level once (``s1_level``), the read that the probe
+  pair already takes. On the level's first visit S2 takes the slice and the
+  direction from ``i_s1_p0`` and ``i_s1_up`` instead of the stored fields,
+  which entry leaves undefined.
+* S2 forms the four staircase steps (diagonal, alive mask, limit) and the
+  probe state after both outcomes of the probe. The state without a cut is
+  the bisection step of a probe under the radius, or the stored state when
+  the visit makes no probe. The state with a cut is the step of a probe over
+  the radius. For this S2 takes lo and t from the S1 read, besides the
+  phase, rank and cuts that it takes already.
+* S3 holds the four steps, which its highest-set searches read already, and
+  the two probe states.
+* S4 holds the alive mask and the limit of each step next to the diagonal,
+  rank and found bit that it holds already, and the two probe states.
+
+================  =========================================  ================
+field             written from                               picked by
+================  =========================================  ================
+diagonal, alive   step of the variant, S4 registers          cut made, pair
+mask, limit                                                  removed
+probe state       state after the probe's outcome, S4        cut made
+                  registers
+p0, up            S4 copy of the S2 value, which is the      none
+                  slice from the S1 ports on a first visit
+                  and the stored fields otherwise
+code              not written
+pairs-left flag   found bit of the variant, S4 register      cut made, pair
+                                                             removed
+================  =========================================  ================
+
+The cut-made bit of the index stays ``i_upd_probe && i_upd_probe_over``.
+p0 and up are written on every visit. On a horizontal visit the S4 copy
+equals the stored value by the argument below, so the slice gate of the
+write goes away.
+
+The pairs-left flag takes the found bit of S3 instead of a test of the
+written alive mask. A step has an open position exactly when its alive mask
+has a bit set. A step that stays on its diagonal keeps an alive position
+below the visited rank, which is its limit plus one, and a step to the next
+diagonal sets the limit to that diagonal, at or above every position of its
+grid.
+
+Accesses to a level
+^^^^^^^^^^^^^^^^^^^
+
+The table lists every access to the level state of context c around a visit
+of level k whose S1 is in cycle t. A write in cycle n is seen by reads from
+cycle n+1 on.
+
+=======================  =============  ========================  ===========
+access                   entries        fields                    cycle
+=======================  =============  ========================  ===========
+S4 write and entry of    any level of   as below                  t-1
+the previous turn of c   c
+S1 read of the visit     {c, k}         all but the limit         t
+selection of the pair    {c, j}, j > k  diagonal, alive mask,     t+1
+above (S2)                              limit, code, p0, up
+outcome and entry of     {c', any}      as below                  t, t+1, t+2
+the other contexts c'
+S4 write of the visit    {c, k}         diagonal, alive mask,     t+3
+                                        limit, probe state, p0,
+                                        up, pairs-left flag
+entry of the child on a  {c, k-1}       all but p0 and up, and    t+3
+descent                                 the flag set
+entry on a root turn     {c, nt-1}      as for the child          S4 of a
+                                                                  root turn
+clear at the last load   every level    pairs-left flags only     last load
+beat                     of c                                     beat
+=======================  =============  ========================  ===========
+
+The values formed from the S1 read are still exact at the S4 write because
+nothing writes entry {c, k} in cycles t to t+2. The pen writes a level in
+two ways only, by the outcome of a visit at ``i_upd_ctx``/``i_upd_level``
+and by an entry at ``i_enter_ctx``/``i_enter_level``. The clear at
+``i_clear_ctx`` changes pairs-left flags only, which neither the S2
+variants nor the write read. The argument rests on this engine behaviour:
+
+* Both write addresses take their context from ``s4_ctx_r``, the copy of
+  the issue counter three cycles late. The counter steps in every cycle and
+  the engine has four contexts, so c is in S4 only in t-1 and t+3, and a
+  context never has two visits in S2 to S4 (``a_one_stage_per_ctx``). The
+  argument needs at least as many contexts as stages.
+* In t+3 the outcome writes level k, and an entry writes the child
+  ``s4_child_r``, which is k-1 on a descent (``next_child`` of
+  ``jsd_eng_turn``). ``a_enter_other_level`` asserts that the two never
+  meet.
+* A root turn is a turn of its own, made in ROOT, and a visit is made only
+  in SEARCH (``s1_root`` and ``s1_visit``). The root's entry of level nt-1
+  therefore never lands in the S4 of a visit, and the root's S4 comes
+  without ``i_upd_valid``.
+* The clear comes from the last load beat (``load_done``), and a context is
+  loaded only in FREE or LOAD (``a_load_to_waiting_ctx``). A context with a
+  visit in S2 to S4 stays in SEARCH until its next S1 at t+4, because
+  SEARCH is left only by an end turn in the context's own S1 (``s1_end``,
+  which the result buffer can take in the same cycle). A clear that met
+  the visit anyway would change no carried value. The S4 write would set
+  the flag of the visited level from its variant, as it does now.
+* The outcome ports carry the S1 values three cycles late through the
+  engine's stage registers, which have no enable. ``s4_visit_r``,
+  ``s4_ctx_r``, ``s4_level_r``, ``s4_rank_r``, ``s4_slice_r``,
+  ``s4_pair_r``, ``s4_up_r`` and ``s4_probe_r`` are the copies of
+  ``s1_visit``, ``issue_ctx_r``, ``s1_level``, ``turn_rank``,
+  ``turn_slice``, ``s1_pair``, ``s1_up`` and ``s1_probe``. The valids of the
+  engine's and the pen's stages are reset, so a visit that a reset drops in
+  S2 to S4 writes nothing. A kill seen after S1 does not stop the visit,
+  which writes as before.
+
+The write now belongs to the visit presented in S1 three cycles earlier. An
+outcome with no S1 behind it would write whatever the stage registers hold,
+so an outcome can no longer be applied in the selection cycle alone. The
+proof harness already drives S1 and the outcome three cycles apart with one
+turn per context, and it assumes no entry of the visited level and no clear
+of its context while the turn is in flight. It also lets an entry of
+another level of the same context meet a turn, which the engine never does
+and the argument allows.
+
+Ports and checks
+^^^^^^^^^^^^^^^^
+
+``i_upd_valid``, ``i_upd_ctx`` and ``i_upd_level`` stay the valid and the
+address of the write, and ``i_upd_remove``, ``i_upd_probe`` and
+``i_upd_probe_over`` its select. ``i_upd_rank_i``, ``i_upd_rank_q``,
+``i_upd_slice``, ``i_upd_p0`` and ``i_upd_up`` no longer reach the state. We
+keep them for the checks, because the visit assertions of the pen and its
+proof checker read them, and the engine drives them from registers that it
+has anyway. Synthesis removes their logic.
+
+* ``a_upd_from_s1`` (new): ``i_upd_valid`` equals the pen's own S4 valid,
+  and on a visit the context, level, in-phase rank, slice and probe flag of
+  the outcome equal the pen's copies of its S1 inputs, and p0 and up too on
+  a first visit. The copies of context, level and rank serve this check
+  only.
+* ``a_write_as_recomputed`` (new, simulation only): the state write as the
+  pen formed it before, from the level read in S4 and the outcome ports, is
+  kept as a reference next to the removed-pair tracker, which synthesis
+  does not read. On every outcome the written diagonal, alive mask, limit,
+  probe state, p0, up and pairs-left flag must equal it. This tests the
+  argument above in every simulation that contains the pen, whereas the
+  proof checker is bound only in the proofs and the ``sva_eng`` tests.
+* ``a_next_pair_matches_outcome`` compares the found bit of the picked
+  variant with the written flag, which now come from one register, so it
+  could not fail. It is rewritten to compare the found bit with the written
+  alive mask being non-zero, which checks the claim about open positions
+  above.
+* The assertions that read the visited level in S4 (``a_visited_alive``,
+  ``a_visited_on_diag``, ``a_visit_order``, ``a_visited_inside_cuts``,
+  ``a_probe_not_first`` and the checks of the cuts, phase and bounds) keep
+  that read, which is not synthesized.
+* The proof checker applies its model's update in S4 from the outcome ports
+  and its own stored state, apart from the carried registers, so its checks
+  of the pairs-left flags and of the next pairs test the new timing as they
+  stand.
+
+Cost and path
+^^^^^^^^^^^^^
+
+Each variant carries its alive mask (64 bits) and limit (7 bits) from S3
+into S4, 284 flops for the four, because S3 holds the whole steps already
+and S4 their diagonals. The two probe states take 41 bits each in S3 and in
+S4, 164 flops, and S2 takes lo and t, 12 flops. This comes to about 460
+flops per engine, or 5,520 for twelve engines. The change removes the S4
+read of the level state (32 entries of the 115 bits that the write used,
+namely diagonal, alive mask, code and probe state) and the S4 copies of
+four staircase steps, three cut masks and two bisection steps. S2 gains two
+bisection steps, each a 7-bit sum and compare and a halving. These are
+estimates until the RTL is synthesized.
+
+In both full builds the worst path starts at ``s4_ctx_r``, which selects
+the read of every bit of the 32 level entries, and runs through the cut
+masks, the staircase step and the 4-to-1 select into ``level_r`` and
+``left_r``. After the change ``s4_ctx_r`` and ``s4_level_r`` only decode the
+write enable of each entry, and the write data come from registers through
+the one select. The paths that remain into the level state start at the two
+compares of S4 and pass that select and the write mux of each entry, as they
+do now.
 
 Stage budget
 ~~~~~~~~~~~~
@@ -814,16 +997,18 @@ the selection of the pair above (``o_sel_*``) reads no look-ahead field.
   phase and two rank-to-level conversions of 6 bits. The engine's digit
   recode follows.
 * S2: two 8-bit subtractions per mask for the cut edges, a constant compare
-  per position, and four staircase steps side by side instead of two. Each
-  step is still a compare per position, a 64-bit OR and two mask ANDs.
+  per position, four staircase steps side by side instead of two, and the
+  two bisection steps of the state write. Each staircase step is still a
+  compare per position, a 64-bit OR and two mask ANDs.
 * S3: four highest-set searches of six select levels instead of two.
-* S4: eight rank-to-level conversions instead of four. The state write
-  forms four staircase steps instead of one, and the bisection (a 7-bit
-  sum and compare, and a halving) beside them, all from the level read.
+* S4: eight rank-to-level conversions instead of four. The state write is
+  one 4-to-1 select of registered states by the two compares and reads no
+  level state.
 
 The level state grows by 41 bits, or 1,312 flops for the 32 levels of an
 engine. The S2 copies of the probe state and the two extra variants of S3
-and S4 add 214 flops.
+and S4 add 214 flops, and carrying the state write to S4 about 460 more
+(see State write).
 
 Synthesized alone (``make synth-units UNIT=jsd_pen``), the pen has 30,746
 cells and 4,931 registers, against 18,982 and 3,409 for the same run on
