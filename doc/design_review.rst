@@ -638,6 +638,38 @@ was written in RTL.
        LLR with the model.
 
 
+Enumerator state write
+----------------------
+
+The move of the enumerator's state write onto the variants carried from S2
+was reviewed against the RTL of the engine and the enumerator, the
+interface specification, the engine document and the enumerator's proof
+files, before the RTL changed. No case was found in which the carried
+select writes other than the S4 recomputation. The wording faults found in
+the engine document were corrected there, and the check asked for was
+added.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Cover
+   * - W1. Any look-ahead job: an entry of level k, or a clear of context
+       c, landing between the S1 read of a visit of {c, k} (cycle t) and
+       its S4 write (t+3) would be undone by a state formed from the S1
+       read.
+     - none
+     - None needed. Both S4 write addresses come from the three-cycle copy
+       of the issue counter, and a clear hits only a FREE or LOAD context.
+       ``jsd_pen`` asserts ``a_upd_from_s1``, ``a_write_as_recomputed``
+       and ``a_no_write_in_flight``.
+     - The pen proofs assume this case away. ``sva_eng``,
+       ``sva_eng_lookahead`` and every ``unit_eng_*`` test run the
+       assertions.
+
 Registers without reset
 -----------------------
 
@@ -1140,8 +1172,9 @@ Notes
   a level is entered and read by its visits, so both are always written
   first within the vector.
 * N8. A context start clears the context's ``left_r`` bits, an entry writes
-  the diagonal, mask, limit and code of the level, and the level's first
-  visit writes ``p0`` and ``up`` in S4 before any later turn reads them.
+  the diagonal, mask, limit and code of the level, and every visit writes
+  ``p0`` and ``up`` in S4, the first visit from the slice of its own S1,
+  before any later turn reads them.
 * N9. ``entry_nbeats_r`` and the two parameter RAMs of an entry are written
   four cycles after its allocation, and its first result beat comes after
   its load and search, so they are written first (the same order that the

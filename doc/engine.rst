@@ -281,7 +281,9 @@ enumerator asserts that every level with pairs left has an open position.
 The quadrature rank of the pair above is formed in S3 from registered
 copies of its in-phase rank and diagonal. ``jsd_pen`` still gives the rank
 of the selection cycle (``o_sel_rank_q``) for its own checker and formal
-harness, which apply the outcome in that cycle. The engine reads it only
+harness. The checker compares every selection with its model in that
+cycle, and the harness takes the ranks of a visit from it in S1 and
+returns them with the outcome three cycles later. The engine reads it only
 in an assertion that the S3 rank equals it.
 
 The state of the levels above the visited one cannot change between S1 and
@@ -906,26 +908,32 @@ variants nor the write read. The argument rests on this engine behaviour:
   visit in S2 to S4 stays in SEARCH until its next S1 at t+4, because
   SEARCH is left only by an end turn in the context's own S1 (``s1_end``,
   which the result buffer can take in the same cycle). A clear that met
-  the visit anyway would change no carried value. The S4 write would set
-  the flag of the visited level from its variant, as it does now.
+  the visit anyway would change no carried value. A clear in t to t+2
+  would be undone by the S4 write, which sets the flag of the visited
+  level from its variant, as before the change. A clear in t+3 wins over
+  the write, because the clear is applied last.
 * The outcome ports carry the S1 values three cycles late through the
   engine's stage registers, which have no enable. ``s4_visit_r``,
   ``s4_ctx_r``, ``s4_level_r``, ``s4_rank_r``, ``s4_slice_r``,
   ``s4_pair_r``, ``s4_up_r`` and ``s4_probe_r`` are the copies of
   ``s1_visit``, ``issue_ctx_r``, ``s1_level``, ``turn_rank``,
   ``turn_slice``, ``s1_pair``, ``s1_up`` and ``s1_probe``. The valids of the
-  engine's and the pen's stages are reset, so a visit that a reset drops in
-  S2 to S4 writes nothing. A kill seen after S1 does not stop the visit,
-  which writes as before.
+  engine's and the pen's stages are reset, so a visit in S2 or S3 when a
+  reset starts writes nothing. A visit in S4 in the first reset cycle still
+  writes its level, because the valid clears only at the end of that
+  cycle. This is harmless, before the change and after it, since
+  ``left_r`` is cleared at the same edge. A kill seen after S1 does not
+  stop the visit, which writes as before.
 
 The write now belongs to the visit presented in S1 three cycles earlier. An
 outcome with no S1 behind it would write whatever the stage registers hold,
 so an outcome can no longer be applied in the selection cycle alone. The
 proof harness already drives S1 and the outcome three cycles apart with one
 turn per context, and it assumes no entry of the visited level and no clear
-of its context while the turn is in flight. It also lets an entry of
-another level of the same context meet a turn, which the engine never does
-and the argument allows.
+of its context while the turn is in flight. The engine enters another
+level of the same context during a turn only in t+3, the child of a
+descent, and never in t to t+2. The harness allows such an entry in any of
+t to t+3 at any other level, which the argument allows as well.
 
 Ports and checks
 ^^^^^^^^^^^^^^^^
@@ -938,31 +946,51 @@ keep them for the checks, because the visit assertions of the pen and its
 proof checker read them, and the engine drives them from registers that it
 has anyway. Synthesis removes their logic.
 
-* ``a_upd_from_s1`` (new): ``i_upd_valid`` equals the pen's own S4 valid,
-  and on a visit the context, level, in-phase rank, slice and probe flag of
-  the outcome equal the pen's copies of its S1 inputs, and p0 and up too on
-  a first visit. The copies of context, level and rank serve this check
-  only.
-* ``a_write_as_recomputed`` (new, simulation only): the state write as the
-  pen formed it before, from the level read in S4 and the outcome ports, is
-  kept as a reference next to the removed-pair tracker, which synthesis
-  does not read. On every outcome the written diagonal, alive mask, limit,
-  probe state, p0, up and pairs-left flag must equal it. This tests the
-  argument above in every simulation that contains the pen, whereas the
-  proof checker is bound only in the proofs and the ``sva_eng`` tests.
-* ``a_next_pair_matches_outcome`` compares the found bit of the picked
-  variant with the written flag, which now come from one register, so it
-  could not fail. It is rewritten to compare the found bit with the written
-  alive mask being non-zero, which checks the claim about open positions
-  above.
+* ``a_upd_from_s1``: ``i_upd_valid`` equals the pen's own S4 valid, and on
+  a visit the context, level, in-phase rank, slice and probe flag of the
+  outcome equal the pen's copies of its S1 inputs, and p0 and up too on a
+  first visit. The copies of context, level, rank, slice and probe flag
+  serve the checks only.
+* ``a_no_write_in_flight``: no entry lands at the S1, S2 or S3 address of a
+  valid visit, and no clear of a context with a visit in S1 to S4. With
+  ``a_enter_other_level`` for the S4 address, this is the precondition of
+  the argument above, written as the proof harness assumes it. It reuses
+  the copies of ``a_upd_from_s1``.
+* ``a_write_as_recomputed``: the state write as the pen formed it before,
+  from the level read in S4 and the outcome ports, is kept as a reference.
+  On every outcome the written diagonal, alive mask, limit, probe state, p0,
+  up and pairs-left flag must equal it. This tests the argument in every
+  simulation that contains the pen, whereas the proof checker is bound
+  only in the proofs and the ``sva_eng`` tests. It fires only where a
+  carried value differs from the reference, so a clear that meets a turn,
+  which changes no carried value, is caught by ``a_no_write_in_flight`` and
+  ``a_sel_has_pair`` instead.
+* ``a_next_pair_matches_outcome`` compared the found bit of the picked
+  variant with the written flag, which now come from one register. It now
+  compares the found bit with the written alive mask being non-zero. This
+  holds for every input of the staircase step and the open mask, so it
+  checks a fixed property of those two functions (it fails, for example,
+  if the limit of a stay is set to the visited rank less two), not the
+  timing of the write. In simulation ``a_write_as_recomputed`` implies it.
 * The assertions that read the visited level in S4 (``a_visited_alive``,
   ``a_visited_on_diag``, ``a_visit_order``, ``a_visited_inside_cuts``,
-  ``a_probe_not_first`` and the checks of the cuts, phase and bounds) keep
-  that read, which is not synthesized.
+  ``a_alive_on_grid``, ``a_probe_not_first`` and the checks of the cuts,
+  phase and bounds) keep that read. The reference, the copies, the
+  removed-pair tracker and every assertion that reads them sit in the part
+  of the RTL that synthesis does not read (``SYNTHESIS`` defined), so that
+  the synthesis, equivalence and elaboration runs see no S4 read of the
+  level state and no name that they lack. The checks of the cuts, phase
+  and bounds compare the written probe state with the stored one.
 * The proof checker applies its model's update in S4 from the outcome ports
   and its own stored state, apart from the carried registers, so its checks
   of the pairs-left flags and of the next pairs test the new timing as they
   stand.
+
+The precondition is checked in simulation only on the engine's side. The
+pen proofs assume it, and the engine proof keeps ``jsd_pen`` as a black box
+and reads the RTL without its assertions, so ``a_one_stage_per_ctx``,
+``a_load_to_waiting_ctx`` and the two pen checks above run only in the
+engine and top-level simulations.
 
 Cost and path
 ^^^^^^^^^^^^^
