@@ -19,7 +19,7 @@ module jsd_pen
     input  logic [  CTX_W-1:0] i_sel_ctx,
     input  logic [LEVEL_W-1:0] i_sel_level,
     output logic [  PAM_W-1:0] o_sel_rank_i,
-    output logic [  PAM_W-1:0] o_sel_rank_q,       // for checks that time the outcome alike
+    output logic [  PAM_W-1:0] o_sel_rank_q,       // for checks, in the selection cycle
     output logic [  PAM_W-1:0] o_sel_late_rank_q,  // the cycle after the selection
     output logic [  PAM_W-1:0] o_sel_pam_i,        // levels in the cycle after the selection
     output logic [  PAM_W-1:0] o_sel_pam_q,
@@ -262,8 +262,8 @@ module jsd_pen
 
   // The quadrature rank and the zig-zag levels of a selection follow one
   // cycle later, so that the search for the in-phase rank fills the cycle
-  // of its own. The rank of the selection cycle serves only the checks that
-  // apply the outcome in that cycle.
+  // of its own. The rank of the selection cycle serves only the proof
+  // checker and harness, which read the selection in that cycle.
   logic [DIAG_W-1:0]            sel_diag_r;
   logic [ PAM_W-1:0]            sel_rank_i_r;
   logic [ PAM_W-1:0]            sel_rank_q;
@@ -332,11 +332,12 @@ module jsd_pen
     return open;
   endfunction
 
-  // S1 reads the visited level, which only the visit's own S4 changes. S2
-  // steps it for the four outcomes, S3 searches for the next pair of each
-  // step and S4 gives its zig-zag levels. The state written in S4 comes
-  // from the outcome ports, which the engine drives with the same ranks.
-  // The limit of the visited level is read by neither S1 nor the outcome.
+  // S1 reads the visited level, which nothing else writes until the
+  // visit's own S4, so the state that S4 writes is formed from this read.
+  // S2 steps it for the four outcomes and steps the probe for both of its
+  // outcomes, S3 searches for the next pair of each step, and S4 gives the
+  // zig-zag levels and writes the state that the two compares pick. The
+  // limit of the visited level is not read.
   /* verilator lint_off UNUSEDSIGNAL */
   level_t s1_level;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -362,17 +363,15 @@ module jsd_pen
     end
   end
 
-  logic                                  s2_valid_r;
-  logic         [ DIAG_W-1:0]            s2_diag_r;
-  logic         [PAM_MAX-1:0]            s2_alive_r;
-  logic         [  QAM_W-1:0]            s2_code_r;
-  logic         [        1:0][PAM_W-1:0] s2_p0_r;
-  logic         [        1:0]            s2_up_r;
-  logic         [  PAM_W-1:0]            s2_rank_i_r;
-  logic                                  s2_probe_r;
-  probe_phase_e                          s2_phase_r;
-  logic         [  PAM_W-1:0]            s2_probe_rank_r;
-  cuts_t                                 s2_cuts_r;
+  logic                            s2_valid_r;
+  logic   [ DIAG_W-1:0]            s2_diag_r;
+  logic   [PAM_MAX-1:0]            s2_alive_r;
+  logic   [  QAM_W-1:0]            s2_code_r;
+  logic   [        1:0][PAM_W-1:0] s2_p0_r;
+  logic   [        1:0]            s2_up_r;
+  logic   [  PAM_W-1:0]            s2_rank_i_r;
+  logic                            s2_probe_r;
+  probe_t                          s2_level_probe_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -383,30 +382,30 @@ module jsd_pen
   end
 
   always_ff @(posedge i_clk) begin
-    s2_diag_r       <= s1_level.diag;
-    s2_alive_r      <= s1_level.alive;
-    s2_code_r       <= s1_level.code;
-    s2_p0_r         <= i_s1_slice ? i_s1_p0 : s1_level.p0;
-    s2_up_r         <= i_s1_slice ? i_s1_up : s1_level.up;
-    s2_rank_i_r     <= i_s1_rank_i;
-    s2_probe_r      <= o_s1_probe;
-    s2_phase_r      <= s1_level.probe.phase;
-    s2_probe_rank_r <= s1_level.probe.rank;
-    s2_cuts_r       <= s1_level.probe.cuts;
+    s2_diag_r        <= s1_level.diag;
+    s2_alive_r       <= s1_level.alive;
+    s2_code_r        <= s1_level.code;
+    s2_p0_r          <= i_s1_slice ? i_s1_p0 : s1_level.p0;
+    s2_up_r          <= i_s1_slice ? i_s1_up : s1_level.up;
+    s2_rank_i_r      <= i_s1_rank_i;
+    s2_probe_r       <= o_s1_probe;
+    s2_level_probe_r <= s1_level.probe;
   end
 
   // Variant [v] has the probe's cut when v[1] is set and the visited pair
   // removed when v[0] is set. Without a probe the cut variants repeat the
-  // others.
-  cuts_t                            s2_cut;
-  logic  [        1:0][PAM_MAX-1:0] s2_next_inside;
-  logic  [PAM_MAX-1:0]              s2_cut_alive;
-  step_t [        3:0]              s2_step;
+  // others, and the probe state without a cut is the stored one.
+  cuts_t                             s2_cut;
+  logic   [        1:0][PAM_MAX-1:0] s2_next_inside;
+  logic   [PAM_MAX-1:0]              s2_cut_alive;
+  step_t  [        3:0]              s2_step;
+  probe_t [        1:0]              s2_probe_after;  // [1] probe over
 
   always_comb begin
-    s2_cut = s2_probe_r ? probe_cut(s2_phase_r, s2_probe_rank_r, s2_cuts_r) : s2_cuts_r;
+    s2_cut = s2_probe_r ? probe_cut(s2_level_probe_r.phase, s2_level_probe_r.rank,
+                                    s2_level_probe_r.cuts) : s2_level_probe_r.cuts;
     s2_cut_alive = s2_alive_r & inside_mask(s2_diag_r, s2_cut);
-    s2_next_inside[0] = inside_mask(s2_diag_r + 1'b1, s2_cuts_r);
+    s2_next_inside[0] = inside_mask(s2_diag_r + 1'b1, s2_level_probe_r.cuts);
     s2_next_inside[1] = inside_mask(s2_diag_r + 1'b1, s2_cut);
     for (int unsigned v = 0; v < 4; v++) begin
       s2_step[v] = level_step(
@@ -418,13 +417,18 @@ module jsd_pen
         s2_next_inside[v[1]]
       );
     end
+
+    s2_probe_after[0] = s2_probe_r ? probe_step(s2_level_probe_r, 1'b0, s2_code_r) :
+        s2_level_probe_r;
+    s2_probe_after[1] = probe_step(s2_level_probe_r, 1'b1, s2_code_r);
   end
 
-  logic                         s3_valid_r;
-  logic  [QAM_W-1:0]            s3_code_r;
-  logic  [      1:0][PAM_W-1:0] s3_p0_r;
-  logic  [      1:0]            s3_up_r;
-  step_t [      3:0]            s3_step_r;
+  logic                          s3_valid_r;
+  logic   [QAM_W-1:0]            s3_code_r;
+  logic   [      1:0][PAM_W-1:0] s3_p0_r;
+  logic   [      1:0]            s3_up_r;
+  step_t  [      3:0]            s3_step_r;
+  probe_t [      1:0]            s3_probe_after_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -435,10 +439,11 @@ module jsd_pen
   end
 
   always_ff @(posedge i_clk) begin
-    s3_code_r <= s2_code_r;
-    s3_p0_r   <= s2_p0_r;
-    s3_up_r   <= s2_up_r;
-    s3_step_r <= s2_step;
+    s3_code_r        <= s2_code_r;
+    s3_p0_r          <= s2_p0_r;
+    s3_up_r          <= s2_up_r;
+    s3_step_r        <= s2_step;
+    s3_probe_after_r <= s2_probe_after;
   end
 
   logic [3:0]            s3_found;
@@ -453,13 +458,14 @@ module jsd_pen
     end
   end
 
-  logic                         s4_valid_r;
-  logic [QAM_W-1:0]             s4_code_r;
-  logic [      1:0][ PAM_W-1:0] s4_p0_r;
-  logic [      1:0]             s4_up_r;
-  logic [      3:0]             s4_found_r;
-  logic [      3:0][ PAM_W-1:0] s4_rank_i_r;
-  logic [      3:0][DIAG_W-1:0] s4_diag_r;
+  logic                          s4_valid_r;
+  logic   [QAM_W-1:0]            s4_code_r;
+  logic   [      1:0][PAM_W-1:0] s4_p0_r;
+  logic   [      1:0]            s4_up_r;
+  logic   [      3:0]            s4_found_r;
+  logic   [      3:0][PAM_W-1:0] s4_rank_i_r;
+  step_t  [      3:0]            s4_step_r;
+  probe_t [      1:0]            s4_probe_after_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -470,83 +476,41 @@ module jsd_pen
   end
 
   always_ff @(posedge i_clk) begin
-    s4_code_r   <= s3_code_r;
-    s4_p0_r     <= s3_p0_r;
-    s4_up_r     <= s3_up_r;
-    s4_found_r  <= s3_found;
-    s4_rank_i_r <= s3_rank_i;
-    for (int unsigned v = 0; v < 4; v++) begin
-      s4_diag_r[v] <= s3_step_r[v].diag;
-    end
+    s4_code_r        <= s3_code_r;
+    s4_p0_r          <= s3_p0_r;
+    s4_up_r          <= s3_up_r;
+    s4_found_r       <= s3_found;
+    s4_rank_i_r      <= s3_rank_i;
+    s4_step_r        <= s3_step_r;
+    s4_probe_after_r <= s3_probe_after_r;
   end
 
   always_comb begin
     for (int unsigned v = 0; v < 4; v++) begin
       o_s4_found[v]  = s4_found_r[v];
       o_s4_rank_i[v] = s4_rank_i_r[v];
-      o_s4_rank_q[v] = PAM_W'(s4_diag_r[v] - DIAG_W'(s4_rank_i_r[v]));
+      o_s4_rank_q[v] = PAM_W'(s4_step_r[v].diag - DIAG_W'(s4_rank_i_r[v]));
       o_s4_pam_i[v]  = rank_to_pam(s4_rank_i_r[v], s4_p0_r[1], s4_up_r[1], s4_code_r);
       o_s4_pam_q[v]  = rank_to_pam(o_s4_rank_q[v], s4_p0_r[0], s4_up_r[0], s4_code_r);
     end
   end
 
   // OUTCOME
-  // The four outcomes of the two compares are formed from the stored state
-  // and picked last, so the compares reach the level state through one
-  // select. The outcome takes the slice from its ports and never reads the
-  // stored slice, direction or limit.
-  /* verilator lint_off UNUSEDSIGNAL */
-  level_t                            upd_level;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic   [ DIAG_W-1:0]              upd_diag;
-  logic   [  QAM_W-1:0]              upd_code;
-  logic   [PAM_MAX-1:0]              upd_alive;  // for the checks, with the visited pair removed
-  logic                              upd_cut;  // the probe cut is made
-  cuts_t  [        1:0]              upd_cuts;
-  logic   [PAM_MAX-1:0]              upd_cut_alive;
-  logic   [        1:0][PAM_MAX-1:0] upd_next_inside;
-  step_t  [        3:0]              upd_step;  // by {probe cut made, pair removed}
-  logic   [        3:0]              upd_left_after;
-  probe_t [        1:0]              upd_probe_after;  // [1] probe over
-  step_t                             upd_pick;
-  logic                              upd_stays;  // on its diagonal
-  logic                              upd_left;
-  probe_t                            upd_probe;
-  logic   [ENTRIES-1:0]              upd_hit;
+  // The two compares pick one of the four states carried from S2, so they
+  // reach the level state through one select and S4 reads no level state.
+  logic                 upd_cut;  // the probe cut is made
+  logic   [        1:0] upd_index;  // by {probe cut made, pair removed}
+  step_t                upd_pick;
+  probe_t               upd_probe;
+  logic                 upd_left;
+  logic   [ENTRIES-1:0] upd_hit;
 
   always_comb begin
-    upd_level = level_r[{i_upd_ctx, i_upd_level}];
-    upd_diag  = upd_level.diag;
-    upd_code  = upd_level.code;
-    upd_alive = upd_level.alive;
-    if (i_upd_remove) begin
-      upd_alive[i_upd_rank_i] = 1'b0;
-    end
-
-    upd_cuts[0]   = upd_level.probe.cuts;
-    upd_cuts[1]   = probe_cut(upd_level.probe.phase, upd_level.probe.rank, upd_level.probe.cuts);
-    upd_cut_alive = upd_level.alive & inside_mask(upd_diag, upd_cuts[1]);
-    for (int unsigned c = 0; c < 2; c++) begin
-      upd_next_inside[c] = inside_mask(upd_diag + 1'b1, upd_cuts[c]);
-      upd_probe_after[c] = probe_step(upd_level.probe, c[0], upd_code);
-    end
-    for (int unsigned v = 0; v < 4; v++) begin
-      upd_step[v] = level_step(
-        upd_diag,
-        v[1] ? upd_cut_alive : upd_level.alive,
-        upd_code,
-        i_upd_rank_i,
-        v[0],
-        upd_next_inside[v[1]]
-      );
-      upd_left_after[v] = upd_step[v].alive != '0;
-    end
-
     upd_cut   = i_upd_probe && i_upd_probe_over;
-    upd_pick  = upd_step[{upd_cut, i_upd_remove}];
-    upd_left  = upd_left_after[{upd_cut, i_upd_remove}];
-    upd_stays = upd_pick.diag == upd_diag;
-    upd_probe = i_upd_probe ? upd_probe_after[i_upd_probe_over] : upd_level.probe;
+    upd_index = {upd_cut, i_upd_remove};
+    upd_pick  = s4_step_r[upd_index];
+    upd_probe = s4_probe_after_r[upd_cut];
+    upd_left  = s4_found_r[upd_index];
   end
 
   // STATE UPDATE
@@ -564,10 +528,8 @@ module jsd_pen
 
     for (int unsigned e = 0; e < ENTRIES; e++) begin
       if (upd_hit[e]) begin
-        if (i_upd_slice) begin
-          level_nxt[e].p0 = i_upd_p0;
-          level_nxt[e].up = i_upd_up;
-        end
+        level_nxt[e].p0    = s4_p0_r;
+        level_nxt[e].up    = s4_up_r;
         level_nxt[e].diag  = upd_pick.diag;
         level_nxt[e].alive = upd_pick.alive;
         level_nxt[e].limit = upd_pick.limit;
@@ -624,11 +586,12 @@ module jsd_pen
     i_upd_ctx, i_upd_level
   }]);
 
-  // The next pair prepared for an outcome exists exactly when the level
-  // keeps a pair after it.
+  // The found bit of a variant is a test of its open mask and the written
+  // flag is that bit, so this checks that the step leaves an open position
+  // exactly when its alive mask is not empty.
   a_next_pair_matches_outcome :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (s4_valid_r && i_upd_valid) |-> o_s4_found[{upd_cut, i_upd_remove}] == upd_left);
+      (s4_valid_r && i_upd_valid) |-> o_s4_found[upd_index] == (upd_pick.alive != '0));
 
   a_no_probe_no_cut :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -649,21 +612,11 @@ module jsd_pen
       i_upd_valid |-> DIAG_W'(i_upd_rank_i) + DIAG_W'(i_upd_rank_q)
                       == level_r[{i_upd_ctx, i_upd_level}].diag);
 
-  a_alive_on_grid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_upd_valid |-> (upd_alive & ~grid_mask(
-      upd_diag, upd_code
-  )) == '0);
-
   a_visit_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_upd_valid |-> DIAG_W'(i_upd_rank_i) <= level_r[{i_upd_ctx, i_upd_level}].limit);
 
   // LOOK-AHEAD
-  a_visited_inside_cuts :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_upd_valid |-> inside_mask(
-      upd_diag, upd_cuts[0]
-  ) [i_upd_rank_i]);
-
   a_sel_inside_cuts :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (left_r[{i_sel_ctx, i_sel_level}] && o_sel_found) |-> inside_mask(
@@ -677,6 +630,144 @@ module jsd_pen
       && DIAG_W'(s1_level.probe.rank) < phase_cut(
       s1_level.probe.phase, s1_level.probe.cuts
   ));
+
+  // In phases D, I and Q lo is below hi, since the phase moves on at lo = hi.
+  for (genvar e = 0; e < ENTRIES; e++) begin : g_probe_bounds
+    a_probe_lo_below_hi :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (left_r[e] && level_r[e].probe.phase != PROBE_DONE) |-> DIAG_W'(level_r[e].probe.lo) + 1'b1
+        < phase_cut(
+        level_r[e].probe.phase, level_r[e].probe.cuts
+    ));
+
+    a_alive_inside_cuts :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        left_r[e] |-> (level_r[e].alive & ~inside_mask(
+        level_r[e].diag, level_r[e].probe.cuts
+    )) == '0);
+  end
+
+  // A level with pairs left has an open position, at every diagonal up to
+  // 126 and every limit.
+  for (genvar e = 0; e < ENTRIES; e++) begin : g_left_open
+    a_left_has_open :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) left_r[e] |-> open_mask(
+        level_r[e].alive, level_r[e].limit
+    ) != '0);
+  end
+
+`ifndef SYNTHESIS
+  // REFERENCE WRITE
+  // The write as it was formed before the state was carried from S2, from
+  // the level read in S4 and the outcome ports.
+  /* verilator lint_off UNUSEDSIGNAL */
+  level_t                            upd_level;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic   [ DIAG_W-1:0]              upd_diag;
+  logic   [  QAM_W-1:0]              upd_code;
+  logic   [PAM_MAX-1:0]              upd_alive;  // with the visited pair removed
+  cuts_t  [        1:0]              upd_cuts;  // [1] with the probe's cut
+  logic                              upd_stays;  // on its diagonal
+  logic   [PAM_MAX-1:0]              reference_cut_alive;
+  logic   [        1:0][PAM_MAX-1:0] reference_next_inside;
+  step_t  [        3:0]              reference_step;
+  probe_t [        1:0]              reference_probe_after;  // [1] probe over
+  step_t                             reference_pick;
+  probe_t                            reference_probe;
+  logic                              reference_left;
+  logic   [        1:0][  PAM_W-1:0] reference_p0;
+  logic   [        1:0]              reference_up;
+
+  always_comb begin
+    upd_level = level_r[{i_upd_ctx, i_upd_level}];
+    upd_diag  = upd_level.diag;
+    upd_code  = upd_level.code;
+    upd_alive = upd_level.alive;
+    if (i_upd_remove) begin
+      upd_alive[i_upd_rank_i] = 1'b0;
+    end
+
+    upd_cuts[0] = upd_level.probe.cuts;
+    upd_cuts[1] = probe_cut(upd_level.probe.phase, upd_level.probe.rank, upd_level.probe.cuts);
+    reference_cut_alive = upd_level.alive & inside_mask(upd_diag, upd_cuts[1]);
+    for (int unsigned c = 0; c < 2; c++) begin
+      reference_next_inside[c] = inside_mask(upd_diag + 1'b1, upd_cuts[c]);
+      reference_probe_after[c] = probe_step(upd_level.probe, c[0], upd_code);
+    end
+    for (int unsigned v = 0; v < 4; v++) begin
+      reference_step[v] = level_step(
+        upd_diag,
+        v[1] ? reference_cut_alive : upd_level.alive,
+        upd_code,
+        i_upd_rank_i,
+        v[0],
+        reference_next_inside[v[1]]
+      );
+    end
+
+    reference_pick  = reference_step[upd_index];
+    reference_left  = reference_pick.alive != '0;
+    reference_probe = i_upd_probe ? reference_probe_after[i_upd_probe_over] : upd_level.probe;
+    reference_p0    = i_upd_slice ? i_upd_p0 : upd_level.p0;
+    reference_up    = i_upd_slice ? i_upd_up : upd_level.up;
+    upd_stays       = upd_pick.diag == upd_diag;
+  end
+
+  // COPIES OF S1
+  // [0] S2, [2] S4
+  logic [2:0][  CTX_W-1:0] copy_ctx_r;
+  logic [2:0][LEVEL_W-1:0] copy_level_r;
+  logic [2:0][  PAM_W-1:0] copy_rank_i_r;
+  logic [2:0]              copy_slice_r;
+  logic [2:0]              copy_probe_r;
+  logic                    entry_in_flight;
+  logic                    clear_in_flight;
+
+  always_ff @(posedge i_clk) begin
+    copy_ctx_r    <= {copy_ctx_r[1:0], i_s1_ctx};
+    copy_level_r  <= {copy_level_r[1:0], i_s1_level};
+    copy_rank_i_r <= {copy_rank_i_r[1:0], i_s1_rank_i};
+    copy_slice_r  <= {copy_slice_r[1:0], i_s1_slice};
+    copy_probe_r  <= {copy_probe_r[1:0], o_s1_probe};
+  end
+
+  always_comb begin
+    entry_in_flight = (i_s1_valid && i_enter_ctx == i_s1_ctx && i_enter_level == i_s1_level)
+        || (s2_valid_r && i_enter_ctx == copy_ctx_r[0] && i_enter_level == copy_level_r[0])
+        || (s3_valid_r && i_enter_ctx == copy_ctx_r[1] && i_enter_level == copy_level_r[1]);
+    clear_in_flight = (i_s1_valid && i_clear_ctx == i_s1_ctx)
+        || (s2_valid_r && i_clear_ctx == copy_ctx_r[0])
+        || (s3_valid_r && i_clear_ctx == copy_ctx_r[1])
+        || (s4_valid_r && i_clear_ctx == copy_ctx_r[2]);
+  end
+
+  // WRITE TIMING
+  a_upd_from_s1 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_upd_valid == s4_valid_r && (!i_upd_valid || (i_upd_ctx == copy_ctx_r[2]
+      && i_upd_level == copy_level_r[2] && i_upd_rank_i == copy_rank_i_r[2]
+      && i_upd_slice == copy_slice_r[2] && i_upd_probe == copy_probe_r[2]
+      && (!i_upd_slice || (i_upd_p0 == s4_p0_r && i_upd_up == s4_up_r)))));
+
+  a_no_write_in_flight :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(i_enter_valid && entry_in_flight) && !(i_clear_valid && clear_in_flight));
+
+  a_write_as_recomputed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_upd_valid |-> upd_pick == reference_pick && upd_probe == reference_probe
+      && s4_p0_r == reference_p0 && s4_up_r == reference_up && upd_left == reference_left);
+
+  // VISITED LEVEL IN S4
+  a_alive_on_grid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_upd_valid |-> (upd_alive & ~grid_mask(
+      upd_diag, upd_code
+  )) == '0);
+
+  a_visited_inside_cuts :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_upd_valid |-> inside_mask(
+      upd_diag, upd_cuts[0]
+  ) [i_upd_rank_i]);
 
   a_probe_not_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -702,23 +793,6 @@ module jsd_pen
       upd_level.probe.phase, upd_level.probe.cuts
   ));
 
-  // In phases D, I and Q lo is below hi, since the phase moves on at lo = hi.
-  for (genvar e = 0; e < ENTRIES; e++) begin : g_probe_bounds
-    a_probe_lo_below_hi :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        (left_r[e] && level_r[e].probe.phase != PROBE_DONE) |-> DIAG_W'(level_r[e].probe.lo) + 1'b1
-        < phase_cut(
-        level_r[e].probe.phase, level_r[e].probe.cuts
-    ));
-
-    a_alive_inside_cuts :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        left_r[e] |-> (level_r[e].alive & ~inside_mask(
-        level_r[e].diag, level_r[e].probe.cuts
-    )) == '0);
-  end
-
-`ifndef SYNTHESIS
   // Removed pairs are tracked apart from the alive masks and the limits, so
   // a pair that came back on the same diagonal would be seen.
   logic [ENTRIES-1:0][PAM_MAX-1:0] removed_r;
@@ -750,16 +824,6 @@ module jsd_pen
   a_removed_not_returned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (sel_left && o_sel_found) |-> !sel_removed);
-`endif
-
-  // A level with pairs left has an open position, at every diagonal up to
-  // 126 and every limit.
-  for (genvar e = 0; e < ENTRIES; e++) begin : g_left_open
-    a_left_has_open :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) left_r[e] |-> open_mask(
-        level_r[e].alive, level_r[e].limit
-    ) != '0);
-  end
 
   for (genvar e = 0; e < ENTRIES; e++) begin : g_next_diag
     logic stepped;  // outcome moved this entry to its next diagonal
@@ -784,5 +848,6 @@ module jsd_pen
     a_next_mask_on_grid :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) stepped_r |-> !off_grid);
   end
+`endif
 
 endmodule
