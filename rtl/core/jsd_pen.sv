@@ -88,12 +88,13 @@ module jsd_pen
 
   typedef struct packed {
     logic [DIAG_W-1:0]     diag;
-    logic [PAM_MAX-1:0]    alive;  // by in-phase rank, inside the cuts
-    logic [DIAG_W-1:0]     limit;  // highest in-phase rank still to visit
+    logic [PAM_MAX-1:0]    alive;      // by in-phase rank, inside the cuts
+    logic [DIAG_W-1:0]     limit;      // highest in-phase rank still to visit
     logic [QAM_W-1:0]      code;
     logic [1:0][PAM_W-1:0] p0;
     logic [1:0]            up;
     probe_t                probe;
+    logic [1:0][PAM_W-1:0] probe_pam;  // levels of the next probe pair
   } level_t;
 
   level_t [ENTRIES-1:0] level_r;
@@ -204,6 +205,23 @@ module jsd_pen
     return mask;
   endfunction
 
+  // Zig-zag levels of the probe pair of a state, [1] in-phase. The pair is
+  // (d, d), (d, 0) or (0, d) by phase, and rank 0 is the slice.
+  function automatic logic [1:0][PAM_W-1:0] probe_levels(
+      probe_phase_e phase, logic [PAM_W-1:0] rank, logic [1:0][PAM_W-1:0] p0, logic [1:0] up,
+      logic [QAM_W-1:0] code);
+    logic [1:0][PAM_W-1:0] levels;
+    levels[1] = rank_to_pam(rank, p0[1], up[1], code);
+    levels[0] = rank_to_pam(rank, p0[0], up[0], code);
+    if (phase == PROBE_Q) begin
+      levels[1] = p0[1];
+    end
+    if (phase == PROBE_I) begin
+      levels[0] = p0[0];
+    end
+    return levels;
+  endfunction
+
   // Bisection after one probe, then the phase moves while lo = hi. Each
   // axis phase starts from t with its own cut, which is still L.
   function automatic probe_t probe_step(probe_t probe, logic over, logic [QAM_W-1:0] code);
@@ -246,7 +264,9 @@ module jsd_pen
   endfunction
 
   // SELECTION
+  /* verilator lint_off UNUSEDSIGNAL */
   level_t               sel;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic   [PAM_MAX-1:0] sel_open;
   logic   [  PAM_W-1:0] sel_rank_i;
 
@@ -342,26 +362,14 @@ module jsd_pen
   level_t s1_level;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign s1_level   = level_r[{i_s1_ctx, i_s1_level}];
+  assign s1_level       = level_r[{i_s1_ctx, i_s1_level}];
 
   // PROBE PAIR
-  // The ranks of the next probe are kept in the level state, so S1 only
-  // turns them into levels. Probes are made on horizontal visits alone,
-  // where the stored slice and direction are those of the level.
-  assign o_s1_probe = i_s1_valid && i_s1_probe && s1_level.probe.phase != PROBE_DONE;
-
-  always_comb begin
-    o_s1_probe_pam[1] =
-        rank_to_pam(s1_level.probe.rank, s1_level.p0[1], s1_level.up[1], s1_level.code);
-    o_s1_probe_pam[0] =
-        rank_to_pam(s1_level.probe.rank, s1_level.p0[0], s1_level.up[0], s1_level.code);
-    if (s1_level.probe.phase == PROBE_Q) begin
-      o_s1_probe_pam[1] = s1_level.p0[1];
-    end
-    if (s1_level.probe.phase == PROBE_I) begin
-      o_s1_probe_pam[0] = s1_level.p0[0];
-    end
-  end
+  // The levels of the next probe are kept in the level state, so S1 only
+  // reads them. Probes are made on horizontal visits alone, after the
+  // first visit has written the slice and direction that they come from.
+  assign o_s1_probe     = i_s1_valid && i_s1_probe && s1_level.probe.phase != PROBE_DONE;
+  assign o_s1_probe_pam = s1_level.probe_pam;
 
   logic                            s2_valid_r;
   logic   [ DIAG_W-1:0]            s2_diag_r;
@@ -446,8 +454,9 @@ module jsd_pen
     s3_probe_after_r <= s2_probe_after;
   end
 
-  logic [3:0]            s3_found;
-  logic [3:0][PAM_W-1:0] s3_rank_i;
+  logic [3:0]                       s3_found;
+  logic [3:0][PAM_W-1:0]            s3_rank_i;
+  logic [1:0][      1:0][PAM_W-1:0] s3_probe_pam;  // [1] probe over
 
   always_comb begin
     logic [PAM_MAX-1:0] open;
@@ -456,16 +465,21 @@ module jsd_pen
       s3_rank_i[v] = highest_set(open);
       s3_found[v]  = open != '0;
     end
+    for (int unsigned c = 0; c < 2; c++) begin
+      s3_probe_pam[c] = probe_levels(s3_probe_after_r[c].phase, s3_probe_after_r[c].rank, s3_p0_r,
+                                     s3_up_r, s3_code_r);
+    end
   end
 
-  logic                          s4_valid_r;
-  logic   [QAM_W-1:0]            s4_code_r;
-  logic   [      1:0][PAM_W-1:0] s4_p0_r;
-  logic   [      1:0]            s4_up_r;
-  logic   [      3:0]            s4_found_r;
-  logic   [      3:0][PAM_W-1:0] s4_rank_i_r;
-  step_t  [      3:0]            s4_step_r;
-  probe_t [      1:0]            s4_probe_after_r;
+  logic                                     s4_valid_r;
+  logic   [QAM_W-1:0]                       s4_code_r;
+  logic   [      1:0][PAM_W-1:0]            s4_p0_r;
+  logic   [      1:0]                       s4_up_r;
+  logic   [      3:0]                       s4_found_r;
+  logic   [      3:0][PAM_W-1:0]            s4_rank_i_r;
+  step_t  [      3:0]                       s4_step_r;
+  probe_t [      1:0]                       s4_probe_after_r;
+  logic   [      1:0][      1:0][PAM_W-1:0] s4_probe_pam_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -483,6 +497,7 @@ module jsd_pen
     s4_rank_i_r      <= s3_rank_i;
     s4_step_r        <= s3_step_r;
     s4_probe_after_r <= s3_probe_after_r;
+    s4_probe_pam_r   <= s3_probe_pam;
   end
 
   always_comb begin
@@ -498,19 +513,21 @@ module jsd_pen
   // OUTCOME
   // The two compares pick one of the four states carried from S2, so they
   // reach the level state through one select and S4 reads no level state.
-  logic                 upd_cut;  // the probe cut is made
-  logic   [        1:0] upd_index;  // by {probe cut made, pair removed}
-  step_t                upd_pick;
-  probe_t               upd_probe;
-  logic                 upd_left;
-  logic   [ENTRIES-1:0] upd_hit;
+  logic                            upd_cut;  // the probe cut is made
+  logic   [        1:0]            upd_index;  // by {probe cut made, pair removed}
+  step_t                           upd_pick;
+  probe_t                          upd_probe;
+  logic   [        1:0][PAM_W-1:0] upd_probe_pam;
+  logic                            upd_left;
+  logic   [ENTRIES-1:0]            upd_hit;
 
   always_comb begin
-    upd_cut   = i_upd_probe && i_upd_probe_over;
+    upd_cut = i_upd_probe && i_upd_probe_over;
     upd_index = {upd_cut, i_upd_remove};
-    upd_pick  = s4_step_r[upd_index];
+    upd_pick = s4_step_r[upd_index];
     upd_probe = s4_probe_after_r[upd_cut];
-    upd_left  = s4_found_r[upd_index];
+    upd_probe_pam = s4_probe_pam_r[upd_cut];
+    upd_left = s4_found_r[upd_index];
   end
 
   // STATE UPDATE
@@ -528,13 +545,14 @@ module jsd_pen
 
     for (int unsigned e = 0; e < ENTRIES; e++) begin
       if (upd_hit[e]) begin
-        level_nxt[e].p0    = s4_p0_r;
-        level_nxt[e].up    = s4_up_r;
-        level_nxt[e].diag  = upd_pick.diag;
-        level_nxt[e].alive = upd_pick.alive;
-        level_nxt[e].limit = upd_pick.limit;
-        level_nxt[e].probe = upd_probe;
-        left_nxt[e]        = upd_left;
+        level_nxt[e].p0        = s4_p0_r;
+        level_nxt[e].up        = s4_up_r;
+        level_nxt[e].diag      = upd_pick.diag;
+        level_nxt[e].alive     = upd_pick.alive;
+        level_nxt[e].limit     = upd_pick.limit;
+        level_nxt[e].probe     = upd_probe;
+        level_nxt[e].probe_pam = upd_probe_pam;
+        left_nxt[e]            = upd_left;
       end
     end
 
@@ -677,6 +695,7 @@ module jsd_pen
   logic                              reference_left;
   logic   [        1:0][  PAM_W-1:0] reference_p0;
   logic   [        1:0]              reference_up;
+  logic   [        1:0][  PAM_W-1:0] reference_probe_pam;
 
   always_comb begin
     upd_level = level_r[{i_upd_ctx, i_upd_level}];
@@ -705,12 +724,14 @@ module jsd_pen
       );
     end
 
-    reference_pick  = reference_step[upd_index];
-    reference_left  = reference_pick.alive != '0;
+    reference_pick = reference_step[upd_index];
+    reference_left = reference_pick.alive != '0;
     reference_probe = i_upd_probe ? reference_probe_after[i_upd_probe_over] : upd_level.probe;
-    reference_p0    = i_upd_slice ? i_upd_p0 : upd_level.p0;
-    reference_up    = i_upd_slice ? i_upd_up : upd_level.up;
-    upd_stays       = upd_pick.diag == upd_diag;
+    reference_p0 = i_upd_slice ? i_upd_p0 : upd_level.p0;
+    reference_up = i_upd_slice ? i_upd_up : upd_level.up;
+    reference_probe_pam = probe_levels(reference_probe.phase, reference_probe.rank, reference_p0,
+                                       reference_up, upd_code);
+    upd_stays = upd_pick.diag == upd_diag;
   end
 
   // COPIES OF S1
@@ -756,7 +777,15 @@ module jsd_pen
   a_write_as_recomputed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_upd_valid |-> upd_pick == reference_pick && upd_probe == reference_probe
-      && s4_p0_r == reference_p0 && s4_up_r == reference_up && upd_left == reference_left);
+      && upd_probe_pam == reference_probe_pam && s4_p0_r == reference_p0 && s4_up_r == reference_up
+      && upd_left == reference_left);
+
+  // The stored levels of a probe are those of its stored rank.
+  a_probe_pam_stored :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_s1_probe |-> o_s1_probe_pam == probe_levels(
+      s1_level.probe.phase, s1_level.probe.rank, s1_level.p0, s1_level.up, s1_level.code
+  ));
 
   // VISITED LEVEL IN S4
   a_alive_on_grid :
