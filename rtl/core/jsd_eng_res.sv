@@ -59,6 +59,30 @@ module jsd_eng_res
   end
 
   // LANES OF THE CURRENT BEAT
+  // The difference with the metric is formed in blocks, each block above
+  // the lowest for both carries in and chosen by the carry out of the block
+  // below. As one sum it became a ripple chain of 24 full adders behind the
+  // lane muxes, which missed the clock.
+  localparam int unsigned BLOCK_W = 8;
+  localparam int unsigned BLOCKS = METRIC_W / BLOCK_W;
+
+  function automatic logic [METRIC_W-1:0] select_sub(logic [METRIC_W-1:0] a,
+                                                     logic [METRIC_W-1:0] b);
+    logic [METRIC_W-1:0]            out;
+    logic                           carry;
+    logic [         1:0][BLOCK_W:0] sums;  // [1] for a carry in
+    carry = 1'b1;
+    for (int unsigned k = 0; k < BLOCKS; k++) begin
+      for (int unsigned c = 0; c < 2; c++) begin
+        sums[c] = {1'b0, a[k*BLOCK_W+:BLOCK_W]} + {1'b0, ~b[k*BLOCK_W+:BLOCK_W]}
+            + (BLOCK_W + 1)'(c);
+      end
+      out[k*BLOCK_W+:BLOCK_W] = carry ? sums[1][BLOCK_W-1:0] : sums[0][BLOCK_W-1:0];
+      carry = carry ? sums[1][BLOCK_W] : sums[0][BLOCK_W];
+    end
+    return out;
+  endfunction
+
   jsd_lane_t [LLR_LANES-1:0] lanes;
 
   // A list position lies in exactly one level, so the levels' values are
@@ -81,7 +105,7 @@ module jsd_eng_res
       end
       if (!killed_r && !hard_r && pos < total_bits_r) begin
         lanes[j].no_counter = (value == METRIC_MAX);
-        lanes[j].delta      = value - metric_r;
+        lanes[j].delta      = select_sub(value, metric_r);
       end
     end
   end
