@@ -1,7 +1,11 @@
 // Pair enumerator: rank-sum order with the staircase of removed pairs, per context and level.
 module jsd_pen
   import jsd_pkg::*;
-(
+#(
+    parameter int unsigned CONTEXTS = NUM_CTX,
+    parameter int unsigned LEVELS   = NT_MAX,
+    parameter int unsigned GRID     = PAM_MAX   // PAM levels of the largest code
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -56,11 +60,12 @@ module jsd_pen
     input logic [        1:0]            i_upd_up,
 
     // LEVELS WITH PAIRS LEFT
-    output logic [NUM_CTX-1:0][NT_MAX-1:0] o_left
+    output logic [CONTEXTS-1:0][LEVELS-1:0] o_left
 );
 
   localparam int unsigned DIAG_W = PAM_W + 1;
-  localparam int unsigned ENTRIES = NUM_CTX * NT_MAX;
+  localparam int unsigned ENTRIES = CONTEXTS * LEVELS;
+  localparam int unsigned ENTRY_W = $clog2(ENTRIES);
 
   typedef enum logic [1:0] {
     PROBE_D,
@@ -88,7 +93,7 @@ module jsd_pen
 
   typedef struct packed {
     logic [DIAG_W-1:0]     diag;
-    logic [PAM_MAX-1:0]    alive;  // by in-phase rank, inside the cuts
+    logic [GRID-1:0]       alive;  // by in-phase rank, inside the cuts
     logic [DIAG_W-1:0]     limit;  // highest in-phase rank still to visit
     logic [QAM_W-1:0]      code;
     logic [1:0][PAM_W-1:0] p0;
@@ -101,14 +106,29 @@ module jsd_pen
   logic   [ENTRIES-1:0] left_r;
   logic   [ENTRIES-1:0] left_nxt;
 
+  // ENTRY INDICES
+  function automatic logic [ENTRY_W-1:0] entry_of(logic [CTX_W-1:0] ctx, logic [LEVEL_W-1:0] level);
+    return ENTRY_W'(ctx * LEVELS + level);
+  endfunction
+
+  logic [ENTRY_W-1:0] sel_entry;
+  logic [ENTRY_W-1:0] s1_entry;
+  logic [ENTRY_W-1:0] upd_entry;
+  logic [ENTRY_W-1:0] enter_entry;
+
+  assign sel_entry   = entry_of(i_sel_ctx, i_sel_level);
+  assign s1_entry    = entry_of(i_s1_ctx, i_s1_level);
+  assign upd_entry   = entry_of(i_upd_ctx, i_upd_level);
+  assign enter_entry = entry_of(i_enter_ctx, i_enter_level);
+
   // GRID HELPERS
 
   // Positions i of diagonal s with both ranks on the grid of L levels.
-  function automatic logic [PAM_MAX-1:0] grid_mask(logic [DIAG_W-1:0] s, logic [QAM_W-1:0] code);
-    logic        [PAM_MAX-1:0] mask;
-    int unsigned               levels;
+  function automatic logic [GRID-1:0] grid_mask(logic [DIAG_W-1:0] s, logic [QAM_W-1:0] code);
+    logic        [GRID-1:0] mask;
+    int unsigned            levels;
     levels = 1 << code;
-    for (int unsigned i = 0; i < PAM_MAX; i++) begin
+    for (int unsigned i = 0; i < GRID; i++) begin
       mask[i] = (i < levels) && (i <= int'(s)) && (int'(s) - i < levels);
     end
     return mask;
@@ -142,8 +162,9 @@ module jsd_pen
   endfunction
 
   // Highest set bit by halving, six mux levels deep.
-  function automatic logic [PAM_W-1:0] highest_set(logic [PAM_MAX-1:0] bits);
+  function automatic logic [PAM_W-1:0] highest_set(logic [GRID-1:0] bits);
     logic [PAM_W-1:0] index;
+    logic [     63:0] v64;
     logic [     31:0] v32;
     logic [     15:0] v16;
     logic [      7:0] v8;
@@ -151,16 +172,18 @@ module jsd_pen
     /* verilator lint_off UNUSEDSIGNAL */
     logic [      3:0] v4;
     /* verilator lint_on UNUSEDSIGNAL */
-    index[5] = |bits[63:32];
-    v32      = index[5] ? bits[63:32] : bits[31:0];
-    index[4] = |v32[31:16];
-    v16      = index[4] ? v32[31:16] : v32[15:0];
-    index[3] = |v16[15:8];
-    v8       = index[3] ? v16[15:8] : v16[7:0];
-    index[2] = |v8[7:4];
-    v4       = index[2] ? v8[7:4] : v8[3:0];
-    index[1] = |v4[3:2];
-    index[0] = index[1] ? v4[3] : v4[1];
+    v64           = '0;
+    v64[GRID-1:0] = bits;
+    index[5]      = |v64[63:32];
+    v32           = index[5] ? v64[63:32] : v64[31:0];
+    index[4]      = |v32[31:16];
+    v16           = index[4] ? v32[31:16] : v32[15:0];
+    index[3]      = |v16[15:8];
+    v8            = index[3] ? v16[15:8] : v16[7:0];
+    index[2]      = |v8[7:4];
+    v4            = index[2] ? v8[7:4] : v8[3:0];
+    index[1]      = |v4[3:2];
+    index[0]      = index[1] ? v4[3] : v4[1];
     return index;
   endfunction
 
@@ -191,13 +214,13 @@ module jsd_pen
   // Positions i of diagonal s inside the cuts. The pair (i, s-i) has q < m
   // exactly when i > s - m, so each cut takes one subtraction and the
   // positions compare with it as constants.
-  function automatic logic [PAM_MAX-1:0] inside_mask(logic [DIAG_W-1:0] s, cuts_t cuts);
-    logic        [PAM_MAX-1:0] mask;
-    logic signed [ DIAG_W+1:0] edge_d;
-    logic signed [ DIAG_W+1:0] edge_q;
+  function automatic logic [GRID-1:0] inside_mask(logic [DIAG_W-1:0] s, cuts_t cuts);
+    logic        [  GRID-1:0] mask;
+    logic signed [DIAG_W+1:0] edge_d;
+    logic signed [DIAG_W+1:0] edge_q;
     edge_d = $signed({2'b00, s}) - $signed({2'b00, cuts.m_d});
     edge_q = $signed({2'b00, s}) - $signed({2'b00, cuts.m_q});
-    for (int unsigned i = 0; i < PAM_MAX; i++) begin
+    for (int unsigned i = 0; i < GRID; i++) begin
       mask[i] = DIAG_W'(i) < cuts.m_i && $signed((DIAG_W + 2)'(i)) > edge_q &&
           (DIAG_W'(i) < cuts.m_d || $signed((DIAG_W + 2)'(i)) > edge_d);
     end
@@ -246,12 +269,12 @@ module jsd_pen
   endfunction
 
   // SELECTION
-  level_t               sel;
-  logic   [PAM_MAX-1:0] sel_open;
-  logic   [  PAM_W-1:0] sel_rank_i;
+  level_t             sel;
+  logic   [ GRID-1:0] sel_open;
+  logic   [PAM_W-1:0] sel_rank_i;
 
   always_comb begin
-    sel        = level_r[{i_sel_ctx, i_sel_level}];
+    sel        = level_r[sel_entry];
     sel_open   = open_mask(sel.alive, sel.limit);
     sel_rank_i = highest_set(sel_open);
   end
@@ -286,9 +309,9 @@ module jsd_pen
 
   // NEXT PAIRS OF THE VISITED LEVEL
   typedef struct packed {
-    logic [DIAG_W-1:0]  diag;
-    logic [PAM_MAX-1:0] alive;
-    logic [DIAG_W-1:0]  limit;
+    logic [DIAG_W-1:0] diag;
+    logic [GRID-1:0]   alive;
+    logic [DIAG_W-1:0] limit;
   } step_t;
 
   // The positions below the visited rank and the removed one are a compare
@@ -296,15 +319,15 @@ module jsd_pen
   // mask comes with the cut of the visit applied, and a new diagonal is
   // cleared outside the cuts, because the staircase alone keeps (m_D, m_D),
   // (m_I, 0) and (0, m_Q).
-  function automatic step_t level_step(logic [DIAG_W-1:0] diag, logic [PAM_MAX-1:0] alive,
+  function automatic step_t level_step(logic [DIAG_W-1:0] diag, logic [GRID-1:0] alive,
                                        logic [QAM_W-1:0] code, logic [PAM_W-1:0] rank_i,
-                                       logic remove, logic [PAM_MAX-1:0] next_inside);
-    logic  [PAM_MAX-1:0] kept;
-    logic  [PAM_MAX-1:0] below;
-    logic  [PAM_MAX-1:0] closed;
-    logic  [ DIAG_W-1:0] next_diag;
-    step_t               step;
-    for (int unsigned i = 0; i < PAM_MAX; i++) begin
+                                       logic remove, logic [GRID-1:0] next_inside);
+    logic  [  GRID-1:0] kept;
+    logic  [  GRID-1:0] below;
+    logic  [  GRID-1:0] closed;
+    logic  [DIAG_W-1:0] next_diag;
+    step_t              step;
+    for (int unsigned i = 0; i < GRID; i++) begin
       kept[i]  = alive[i] && !(remove && PAM_W'(i) == rank_i);
       below[i] = PAM_W'(i) < rank_i;
     end
@@ -315,7 +338,7 @@ module jsd_pen
     end else begin
       closed     = kept | ~grid_mask(diag, code);
       next_diag  = diag + 1'b1;
-      step.alive = closed & {closed[PAM_MAX-2:0], 1'b1} & grid_mask(next_diag, code) & next_inside;
+      step.alive = closed & {closed[GRID-2:0], 1'b1} & grid_mask(next_diag, code) & next_inside;
       step.diag  = next_diag;
       step.limit = next_diag;
     end
@@ -323,10 +346,9 @@ module jsd_pen
   endfunction
 
   // Open positions of a step: alive and not past the limit.
-  function automatic logic [PAM_MAX-1:0] open_mask(logic [PAM_MAX-1:0] alive,
-                                                   logic [DIAG_W-1:0] limit);
-    logic [PAM_MAX-1:0] open;
-    for (int unsigned i = 0; i < PAM_MAX; i++) begin
+  function automatic logic [GRID-1:0] open_mask(logic [GRID-1:0] alive, logic [DIAG_W-1:0] limit);
+    logic [GRID-1:0] open;
+    for (int unsigned i = 0; i < GRID; i++) begin
       open[i] = alive[i] && (DIAG_W'(i) <= limit);
     end
     return open;
@@ -341,7 +363,7 @@ module jsd_pen
   level_t s1_level;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign s1_level   = level_r[{i_s1_ctx, i_s1_level}];
+  assign s1_level   = level_r[s1_entry];
 
   // PROBE PAIR
   // The ranks of the next probe are kept in the level state, so S1 only
@@ -362,17 +384,17 @@ module jsd_pen
     end
   end
 
-  logic                                  s2_valid_r;
-  logic         [ DIAG_W-1:0]            s2_diag_r;
-  logic         [PAM_MAX-1:0]            s2_alive_r;
-  logic         [  QAM_W-1:0]            s2_code_r;
-  logic         [        1:0][PAM_W-1:0] s2_p0_r;
-  logic         [        1:0]            s2_up_r;
-  logic         [  PAM_W-1:0]            s2_rank_i_r;
-  logic                                  s2_probe_r;
-  probe_phase_e                          s2_phase_r;
-  logic         [  PAM_W-1:0]            s2_probe_rank_r;
-  cuts_t                                 s2_cuts_r;
+  logic                                 s2_valid_r;
+  logic         [DIAG_W-1:0]            s2_diag_r;
+  logic         [  GRID-1:0]            s2_alive_r;
+  logic         [ QAM_W-1:0]            s2_code_r;
+  logic         [       1:0][PAM_W-1:0] s2_p0_r;
+  logic         [       1:0]            s2_up_r;
+  logic         [ PAM_W-1:0]            s2_rank_i_r;
+  logic                                 s2_probe_r;
+  probe_phase_e                         s2_phase_r;
+  logic         [ PAM_W-1:0]            s2_probe_rank_r;
+  cuts_t                                s2_cuts_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -398,10 +420,10 @@ module jsd_pen
   // Variant [v] has the probe's cut when v[1] is set and the visited pair
   // removed when v[0] is set. Without a probe the cut variants repeat the
   // others.
-  cuts_t                            s2_cut;
-  logic  [        1:0][PAM_MAX-1:0] s2_next_inside;
-  logic  [PAM_MAX-1:0]              s2_cut_alive;
-  step_t [        3:0]              s2_step;
+  cuts_t                      s2_cut;
+  logic  [     1:0][GRID-1:0] s2_next_inside;
+  logic  [GRID-1:0]           s2_cut_alive;
+  step_t [     3:0]           s2_step;
 
   always_comb begin
     s2_cut = s2_probe_r ? probe_cut(s2_phase_r, s2_probe_rank_r, s2_cuts_r) : s2_cuts_r;
@@ -445,7 +467,7 @@ module jsd_pen
   logic [3:0][PAM_W-1:0] s3_rank_i;
 
   always_comb begin
-    logic [PAM_MAX-1:0] open;
+    logic [GRID-1:0] open;
     for (int unsigned v = 0; v < 4; v++) begin
       open         = open_mask(s3_step_r[v].alive, s3_step_r[v].limit);
       s3_rank_i[v] = highest_set(open);
@@ -496,26 +518,26 @@ module jsd_pen
   // select. The outcome takes the slice from its ports and never reads the
   // stored slice, direction or limit.
   /* verilator lint_off UNUSEDSIGNAL */
-  level_t                            upd_level;
+  level_t                         upd_level;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic   [ DIAG_W-1:0]              upd_diag;
-  logic   [  QAM_W-1:0]              upd_code;
-  logic   [PAM_MAX-1:0]              upd_alive;  // for the checks, with the visited pair removed
-  logic                              upd_cut;  // the probe cut is made
-  cuts_t  [        1:0]              upd_cuts;
-  logic   [PAM_MAX-1:0]              upd_cut_alive;
-  logic   [        1:0][PAM_MAX-1:0] upd_next_inside;
-  step_t  [        3:0]              upd_step;  // by {probe cut made, pair removed}
-  logic   [        3:0]              upd_left_after;
-  probe_t [        1:0]              upd_probe_after;  // [1] probe over
-  step_t                             upd_pick;
-  logic                              upd_stays;  // on its diagonal
-  logic                              upd_left;
-  probe_t                            upd_probe;
-  logic   [ENTRIES-1:0]              upd_hit;
+  logic   [ DIAG_W-1:0]           upd_diag;
+  logic   [  QAM_W-1:0]           upd_code;
+  logic   [   GRID-1:0]           upd_alive;  // for the checks, with the visited pair removed
+  logic                           upd_cut;  // the probe cut is made
+  cuts_t  [        1:0]           upd_cuts;
+  logic   [   GRID-1:0]           upd_cut_alive;
+  logic   [        1:0][GRID-1:0] upd_next_inside;
+  step_t  [        3:0]           upd_step;  // by {probe cut made, pair removed}
+  logic   [        3:0]           upd_left_after;
+  probe_t [        1:0]           upd_probe_after;  // [1] probe over
+  step_t                          upd_pick;
+  logic                           upd_stays;  // on its diagonal
+  logic                           upd_left;
+  probe_t                         upd_probe;
+  logic   [ENTRIES-1:0]           upd_hit;
 
   always_comb begin
-    upd_level = level_r[{i_upd_ctx, i_upd_level}];
+    upd_level = level_r[upd_entry];
     upd_diag  = upd_level.diag;
     upd_code  = upd_level.code;
     upd_alive = upd_level.alive;
@@ -556,7 +578,7 @@ module jsd_pen
 
     if (i_upd_valid) begin
       for (int unsigned e = 0; e < ENTRIES; e++) begin
-        upd_hit[e] = (e == int'({i_upd_ctx, i_upd_level}));
+        upd_hit[e] = (e == int'(upd_entry));
       end
     end else begin
       upd_hit = '0;
@@ -579,22 +601,22 @@ module jsd_pen
     // Entry wins over an outcome only at another level of the same
     // context, so both can land in one cycle.
     if (i_enter_valid) begin
-      level_nxt[{i_enter_ctx, i_enter_level}].diag           = '0;
-      level_nxt[{i_enter_ctx, i_enter_level}].alive          = PAM_MAX'(1);
-      level_nxt[{i_enter_ctx, i_enter_level}].limit          = '0;
-      level_nxt[{i_enter_ctx, i_enter_level}].code           = i_enter_code;
-      level_nxt[{i_enter_ctx, i_enter_level}].probe.phase    = PROBE_D;
-      level_nxt[{i_enter_ctx, i_enter_level}].probe.lo       = '0;
-      level_nxt[{i_enter_ctx, i_enter_level}].probe.t        = '0;
-      level_nxt[{i_enter_ctx, i_enter_level}].probe.rank     = PAM_W'((1 << i_enter_code) >> 1);
-      level_nxt[{i_enter_ctx, i_enter_level}].probe.cuts.m_d = DIAG_W'(1 << i_enter_code);
-      level_nxt[{i_enter_ctx, i_enter_level}].probe.cuts.m_i = DIAG_W'(1 << i_enter_code);
-      level_nxt[{i_enter_ctx, i_enter_level}].probe.cuts.m_q = DIAG_W'(1 << i_enter_code);
-      left_nxt[{i_enter_ctx, i_enter_level}]                 = 1'b1;
+      level_nxt[enter_entry].diag           = '0;
+      level_nxt[enter_entry].alive          = GRID'(1);
+      level_nxt[enter_entry].limit          = '0;
+      level_nxt[enter_entry].code           = i_enter_code;
+      level_nxt[enter_entry].probe.phase    = PROBE_D;
+      level_nxt[enter_entry].probe.lo       = '0;
+      level_nxt[enter_entry].probe.t        = '0;
+      level_nxt[enter_entry].probe.rank     = PAM_W'((1 << i_enter_code) >> 1);
+      level_nxt[enter_entry].probe.cuts.m_d = DIAG_W'(1 << i_enter_code);
+      level_nxt[enter_entry].probe.cuts.m_i = DIAG_W'(1 << i_enter_code);
+      level_nxt[enter_entry].probe.cuts.m_q = DIAG_W'(1 << i_enter_code);
+      left_nxt[enter_entry]                 = 1'b1;
     end
 
     if (i_clear_valid) begin
-      left_nxt[i_clear_ctx*NT_MAX+:NT_MAX] = '0;
+      left_nxt[i_clear_ctx*LEVELS+:LEVELS] = '0;
     end
   end
 
@@ -613,16 +635,14 @@ module jsd_pen
   end
 
   always_comb begin
-    for (int unsigned c = 0; c < NUM_CTX; c++) begin
-      o_left[c] = left_r[c*NT_MAX+:NT_MAX];
+    for (int unsigned c = 0; c < CONTEXTS; c++) begin
+      o_left[c] = left_r[c*LEVELS+:LEVELS];
     end
   end
 
   // ASSERTIONS
   a_sel_has_pair :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_upd_valid |-> left_r[{
-    i_upd_ctx, i_upd_level
-  }]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_upd_valid |-> left_r[upd_entry]);
 
   // The next pair prepared for an outcome exists exactly when the level
   // keeps a pair after it.
@@ -640,14 +660,13 @@ module jsd_pen
       (i_upd_valid && i_enter_valid && i_upd_ctx == i_enter_ctx) |-> i_upd_level != i_enter_level);
 
   a_visited_alive :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_upd_valid |-> level_r[{
-    i_upd_ctx, i_upd_level
-  }].alive[i_upd_rank_i]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_upd_valid |-> level_r[upd_entry].alive[i_upd_rank_i]);
 
   a_visited_on_diag :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_upd_valid |-> DIAG_W'(i_upd_rank_i) + DIAG_W'(i_upd_rank_q)
-                      == level_r[{i_upd_ctx, i_upd_level}].diag);
+                      == level_r[upd_entry].diag);
 
   a_alive_on_grid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_upd_valid |-> (upd_alive & ~grid_mask(
@@ -656,7 +675,7 @@ module jsd_pen
 
   a_visit_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_upd_valid |-> DIAG_W'(i_upd_rank_i) <= level_r[{i_upd_ctx, i_upd_level}].limit);
+      i_upd_valid |-> DIAG_W'(i_upd_rank_i) <= level_r[upd_entry].limit);
 
   // LOOK-AHEAD
   a_visited_inside_cuts :
@@ -666,7 +685,7 @@ module jsd_pen
 
   a_sel_inside_cuts :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (left_r[{i_sel_ctx, i_sel_level}] && o_sel_found) |-> inside_mask(
+      (left_r[sel_entry] && o_sel_found) |-> inside_mask(
       sel.diag, sel.probe.cuts
   ) [sel_rank_i]);
 
@@ -721,9 +740,9 @@ module jsd_pen
 `ifndef SYNTHESIS
   // Removed pairs are tracked apart from the alive masks and the limits, so
   // a pair that came back on the same diagonal would be seen.
-  logic [ENTRIES-1:0][PAM_MAX-1:0] removed_r;
-  logic                            sel_left;
-  logic                            sel_removed;
+  logic [ENTRIES-1:0][GRID-1:0] removed_r;
+  logic                         sel_left;
+  logic                         sel_removed;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -737,15 +756,15 @@ module jsd_pen
             removed_r[e][i_upd_rank_i] <= 1'b1;
           end
         end
-        if (i_enter_valid && e == int'({i_enter_ctx, i_enter_level})) begin
+        if (i_enter_valid && e == int'(enter_entry)) begin
           removed_r[e] <= '0;
         end
       end
     end
   end
 
-  assign sel_left    = left_r[{i_sel_ctx, i_sel_level}];
-  assign sel_removed = removed_r[{i_sel_ctx, i_sel_level}][sel_rank_i];
+  assign sel_left    = left_r[sel_entry];
+  assign sel_removed = removed_r[sel_entry][sel_rank_i];
 
   a_removed_not_returned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -765,8 +784,7 @@ module jsd_pen
     logic stepped;  // outcome moved this entry to its next diagonal
     logic off_grid;
 
-    assign stepped = upd_hit[e] && !upd_stays
-        && !(i_enter_valid && e == int'({i_enter_ctx, i_enter_level}));
+    assign stepped  = upd_hit[e] && !upd_stays && !(i_enter_valid && e == int'(enter_entry));
     assign off_grid = (level_r[e].alive & ~grid_mask(level_r[e].diag, level_r[e].code)) != '0;
 
     // The step is registered here, because Verilator 5.052 shares the state
