@@ -1173,8 +1173,8 @@ Notes
   first within the vector.
 * N8. A context start clears the context's ``left_r`` bits, an entry writes
   the diagonal, mask, limit and code of the level, and every visit writes
-  ``p0`` and ``up`` in S4, the first visit from the slice of its own S1,
-  before any later turn reads them.
+  ``p0``, ``up`` and the probe levels in S4, the first visit from the slice
+  of its own S1, before any later turn reads them.
 * N9. ``entry_nbeats_r`` and the two parameter RAMs of an entry are written
   four cycles after its allocation, and its first result beat comes after
   its load and search, so they are written first (the same order that the

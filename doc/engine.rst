@@ -67,8 +67,9 @@ S1     Context checks: state, kill, budget and the pairs-left flag of the
        recoded into signed digits (a 6-bit add). Gates for the rows of S2
        are formed. ``jsd_pen``: the visited level's state and the lowest
        level above it with pairs left, and on a horizontal visit of a
-       look-ahead context the probe pair, whose levels are recoded into
-       digits like the pair's. ``jsd_llr``: the two radius masks.
+       look-ahead context the stored levels of the probe pair, which are
+       recoded into digits like the pair's. ``jsd_llr``: the two radius
+       masks.
 S2     Residuals of both dimensions, as e, e + 8 and 8 - e (three trees
        per dimension), for the pair and again for the probe from the same
        b and diagonal. Child partial sums P - R[l][k] x of the rows below
@@ -86,7 +87,8 @@ S3     Final adds of the child partial sums and their stack write. Rounded
        Parent metric T of the level. ``jsd_pen``: open mask and highest-set
        search for both outcomes, and for the pair above its quadrature rank
        (the diagonal less the in-phase rank, a 7-bit subtraction) and its
-       zig-zag levels.
+       zig-zag levels, and the zig-zag levels of the next probe pair for
+       both outcomes of the probe.
        ``jsd_llr``: two more levels of both maxima (24 to 6 values), the
        parts of the two radii.
 S4     s = T + d_I + d_Q, compared with every part of both radii (one tree
@@ -748,6 +750,7 @@ field            bits   contents
 ``m_d``          7      diagonal cut m_D, L when nothing is cut
 ``m_i``          7      in-phase limit m_I
 ``m_q``          7      quadrature limit m_Q
+``probe_pam``    12     zig-zag levels of the next probe pair
 ===============  =====  ======================================================
 
 We keep no hi. In every phase hi equals the cut of that phase less one,
@@ -755,13 +758,16 @@ because both start at L-1 and L and a probe over sets both from d, so the
 bisection takes its upper bound from the cut and d = (lo + hi + 1) >> 1
 becomes (lo + m) >> 1.
 
-* The rank of the next probe is worked out when the state is written. S1
-  only reads it and turns it into levels with the stored slice and
-  direction, which a level has by its first horizontal visit. The pair is
-  (d, d), (d, 0) or (0, d) by phase, and rank 0 is the slice itself.
+* The rank of the next probe and the zig-zag levels of its pair are worked
+  out before the state is written. S3 turns the rank of each carried probe
+  state into levels with the slice and direction of the visit, and S1 only
+  reads the levels. The pair is (d, d), (d, 0) or (0, d) by phase, and rank
+  0 is the slice itself.
 * Entry sets phase D, lo = 0, the rank to L/2 and the three cuts to L
-  together with the staircase. Like the rest of the level, the fields carry
-  no reset and have a meaning only while the level's pairs-left flag is set.
+  together with the staircase. It leaves the probe levels, like the slice
+  and direction, to the first visit, which makes no probe and writes all
+  three. Like the rest of the level, the fields carry no reset and have a
+  meaning only while the level's pairs-left flag is set.
 * A probe update chains the phase moves in one write, so a stored level in
   phase D, I or Q always has lo < hi, and its probe rank lies above lo and
   at most hi.
@@ -824,9 +830,11 @@ pair removed}, which also picks the next pair, and the state is written at
   the radius. For this S2 takes lo and t from the S1 read, besides the
   phase, rank and cuts that it takes already.
 * S3 holds the four steps, which its highest-set searches read already, and
-  the two probe states.
+  the two probe states, and forms the levels of the next probe pair of each
+  probe state from the slice and direction that S2 holds.
 * S4 holds the alive mask and the limit of each step next to the diagonal,
-  rank and found bit that it holds already, and the two probe states.
+  rank and found bit that it holds already, the two probe states and their
+  probe levels.
 
 ================  =========================================  ================
 field             written from                               picked by
@@ -834,6 +842,8 @@ field             written from                               picked by
 diagonal, alive   step of the variant, S4 registers          cut made, pair
 mask, limit                                                  removed
 probe state       state after the probe's outcome, S4        cut made
+                  registers
+probe levels      levels of that state's next probe, S4      cut made
                   registers
 p0, up            S4 copy of the S2 value, which is the      none
                   slice from the S1 ports on a first visit
@@ -844,9 +854,9 @@ pairs-left flag   found bit of the variant, S4 register      cut made, pair
 ================  =========================================  ================
 
 The cut-made bit of the index stays ``i_upd_probe && i_upd_probe_over``.
-p0 and up are written on every visit. On a horizontal visit the S4 copy
-equals the stored value by the argument below, so the slice gate of the
-write goes away.
+p0, up and the probe levels are written on every visit. On a horizontal
+visit the S4 copy of p0 and up equals the stored value by the argument
+below, so the slice gate of the write goes away.
 
 The pairs-left flag takes the found bit of S3 instead of a test of the
 written alive mask. A step has an open position exactly when its alive mask
@@ -873,10 +883,12 @@ above (S2)                              limit, code, p0, up
 outcome and entry of     {c', any}      as below                  t, t+1, t+2
 the other contexts c'
 S4 write of the visit    {c, k}         diagonal, alive mask,     t+3
-                                        limit, probe state, p0,
-                                        up, pairs-left flag
-entry of the child on a  {c, k-1}       all but p0 and up, and    t+3
-descent                                 the flag set
+                                        limit, probe state and
+                                        levels, p0, up,
+                                        pairs-left flag
+entry of the child on a  {c, k-1}       all but p0, up and the    t+3
+descent                                 probe levels, and the
+                                        flag set
 entry on a root turn     {c, nt-1}      as for the child          S4 of a
                                                                   root turn
 clear at the last load   every level    pairs-left flags only     last load
@@ -958,13 +970,16 @@ has anyway. Synthesis removes their logic.
   the copies of ``a_upd_from_s1``.
 * ``a_write_as_recomputed``: the state write as the pen formed it before,
   from the level read in S4 and the outcome ports, is kept as a reference.
-  On every outcome the written diagonal, alive mask, limit, probe state, p0,
-  up and pairs-left flag must equal it. This tests the argument in every
+  On every outcome the written diagonal, alive mask, limit, probe state,
+  probe levels, p0, up and pairs-left flag must equal it. This tests the argument in every
   simulation that contains the pen, whereas the proof checker is bound
   only in the proofs and the ``sva_eng`` tests. It fires only where a
   carried value differs from the reference, so a clear that meets a turn,
   which changes no carried value, is caught by ``a_no_write_in_flight`` and
   ``a_sel_has_pair`` instead.
+* ``a_probe_pam_stored``: on every probe the levels read in S1 equal the
+  conversion of the stored rank with the stored slice and direction, as S1
+  formed them before the levels were stored.
 * ``a_next_pair_matches_outcome`` compared the found bit of the picked
   variant with the written flag, which now come from one register. It now
   compares the found bit with the written alive mask being non-zero. This
@@ -1021,14 +1036,15 @@ Stage budget
 The look-ahead adds no add wider than 8 bits to any stage of the pen, and
 the selection of the pair above (``o_sel_*``) reads no look-ahead field.
 
-* S1: the level read that S2 already takes, a select of the probe rank by
-  phase and two rank-to-level conversions of 6 bits. The engine's digit
-  recode follows.
+* S1: the level read that S2 already takes, which gives the stored levels
+  of the probe pair. The engine's digit recode follows.
 * S2: two 8-bit subtractions per mask for the cut edges, a constant compare
   per position, four staircase steps side by side instead of two, and the
   two bisection steps of the state write. Each staircase step is still a
   compare per position, a 64-bit OR and two mask ANDs.
-* S3: four highest-set searches of six select levels instead of two.
+* S3: four highest-set searches of six select levels instead of two, and
+  beside them four rank-to-level conversions of 6 bits for the probe levels
+  of both probe states.
 * S4: eight rank-to-level conversions instead of four. The state write is
   one 4-to-1 select of registered states by the two compares and reads no
   level state.
