@@ -531,11 +531,12 @@ Synthesis
 
 The figures below this paragraph are of the engine without the look-ahead
 probe. With the probe, and with the tie-key compare in S3, the engine alone
-(``make synth-units UNIT=jsd_eng``) has 183,603 cells and 31,245 registers
-and meets the clock by +48.1 ps, on the S4 state write of the enumerator
-(``s4_ctx_r`` into ``u_pen.level_r``). Its layout meets by +248.1 ps at WC
+(``make synth-units UNIT=jsd_eng``) had 183,603 cells and 31,245 registers
+and met the clock by +48.1 ps, on the S4 state write of the enumerator
+(``s4_ctx_r`` into ``u_pen.level_r``). Its layout met by +248.1 ps at WC
 (Jungfrau-SD implementation, section Release 1.1). In the full build the
-same path misses (Known issues).
+same path missed. The figures after the state write was carried from S2
+are given in Enumerator state write, at the end of this section.
 
 Each engine figure below was measured at the slow corner with the project
 SDC, with the synthesis settings that read the ASAP7 technology, cell and
@@ -709,6 +710,55 @@ open. The child u could stop at carry-save form in S2 and be added in S3
 beside the estimate product, which moves work between stages and must be
 written here and reviewed before its RTL changes.
 
+Enumerator state write
+~~~~~~~~~~~~~~~~~~~~~~
+
+The enumerator now writes the visited level from the states carried from
+S2 (see State write under Look-ahead in the enumerator). The engine alone
+was synthesized on the RTL before, after the carried write, and after a
+second change aimed at the two paths that missed in that run. The second
+change keeps the zig-zag levels of each level's next probe pair in the
+level state, formed in S3, so that the engine's digit recode of the probe
+follows the S1 read of the enumerator without a rank-to-level conversion.
+It also forms the difference of the result lanes with the metric in
+``jsd_eng_res`` as a carry-select sum of 8-bit blocks, where it was a ripple
+chain of 24 full adders behind the lane muxes.
+
+The figures come from ``make synth-units UNIT=jsd_eng``.
+
+=================================================  =========  =========  =========
+figure                                             before     carried    second
+                                                              write      change
+=================================================  =========  =========  =========
+cells                                              183,603    179,747    180,921
+registers                                          31,245     31,692     32,100
+worst setup slack                                  +48.1 ps   -18.3 ps   -65.5 ps
+same, by the synthesis layout estimate             +2.1 ps    +7.7 ps    +7.8 ps
+endpoints with negative slack                      0          9          24
+enumerator level state (``u_pen.level_r``)         +48.1 ps   +318.9 ps  +188.9 ps
+enumerator left flags (``u_pen.left_r``)           +54.1 ps   +529.8 ps  +463.5 ps
+enumerator S2 steps (``u_pen.s3_step_r``)          +233.9 ps  +133.8 ps  +69.2 ps
+probe digits of S2 (``u_calc.s2_probe_*``)         +144.9 ps  -14.1 ps   +683.2 ps
+result buffer (``u_out.u_res.out_r``)              +77.6 ps   -18.3 ps   +257.8 ps
+clip level (``u_llr.s5_clip_level_r``)             +120.4 ps  +26.4 ps   -65.5 ps
+=================================================  =========  =========  =========
+
+The carried write took the level state off the worst path and removed
+3,856 cells. It added 447 registers, against the estimate of about 460,
+and the stored probe levels 408 more (384 in the level state and 24 in S4).
+The paths into the level state now start at the S4 compares
+(``u_calc.s4_cost_r``).
+
+Every run meets the synthesis layout estimate by 2.1 to 7.8 ps, and the
+report of the last two misses on paths whose RTL did not change in that
+run. Synthesis sizes the cells until its own estimate meets and builds a
+sum written as an operator with a ripple carry chain, which its report
+times slower than the estimate, so the worst endpoint moves among the
+ripple-chain paths from run to run. The two paths of the second change
+now have hundreds of picoseconds to spare. The clip level, which misses
+after it, is the sum of Tc and C behind the S4 sum, two adds in series
+(``jsd_llr``), and was not changed.
+
 Known weaknesses
 ----------------
 
@@ -717,10 +767,11 @@ Known weaknesses
   its area nor its timing has been measured (see Synthesis).
 * The engine keeps λ̄ and the result in flops, so it is large. The R RAM
   takes eleven 32-word macros for 16 words, half of each macro unused.
-* The engine meets 360 MHz alone by 65.9 ps, and misses in the full build
-  by between 120.6 and 244.6 ps at worst, depending on the run, on the
-  child u of S2, the S4 context into ``jsd_llr`` and the enumerator's level
-  state from the S4 compare (see Synthesis).
+* The engine misses 360 MHz alone by 65.5 ps at 24 endpoints (``make
+  synth-units UNIT=jsd_eng``), on the clip level of ``jsd_llr``, which adds
+  C to Tc behind the S4 sum. The same RTL path had +26.4 and +120.4 ps in
+  the two runs before, and the synthesis layout estimate meets in every run
+  (see Enumerator state write under Synthesis).
 * Four contexts of one engine that end close together with long results
   queue at the result buffer, as described under Contexts. The 29-cycle
   worst case was worked out by hand, and no proof covers six-beat results.
@@ -1018,8 +1069,10 @@ flops per engine, or 5,520 for twelve engines. The change removes the S4
 read of the level state (32 entries of the 115 bits that the write used,
 namely diagonal, alive mask, code and probe state) and the S4 copies of
 four staircase steps, three cut masks and two bisection steps. S2 gains two
-bisection steps, each a 7-bit sum and compare and a halving. These are
-estimates until the RTL is synthesized.
+bisection steps, each a 7-bit sum and compare and a halving. The engine's
+synthesis counts 447 more registers and 3,856 fewer cells. The stored
+probe levels add 12 bits per level and 24 in S4, 408 registers (see
+Enumerator state write under Synthesis).
 
 In both full builds the worst path starts at ``s4_ctx_r``, which selects
 the read of every bit of the 32 level entries, and runs through the cut
@@ -1027,8 +1080,8 @@ masks, the staircase step and the 4-to-1 select into ``level_r`` and
 ``left_r``. After the change ``s4_ctx_r`` and ``s4_level_r`` only decode the
 write enable of each entry, and the write data come from registers through
 the one select. The paths that remain into the level state start at the two
-compares of S4 and pass that select and the write mux of each entry, as they
-do now.
+compares of S4 and pass that select and the write mux of each entry. In the
+engine alone they have +188.9 ps.
 
 Stage budget
 ~~~~~~~~~~~~
@@ -1049,8 +1102,8 @@ the selection of the pair above (``o_sel_*``) reads no look-ahead field.
   one 4-to-1 select of registered states by the two compares and reads no
   level state.
 
-The level state grows by 41 bits, or 1,312 flops for the 32 levels of an
-engine. The S2 copies of the probe state and the two extra variants of S3
+The level state grows by 53 bits (41 of probe state and 12 of probe
+levels), or 1,696 flops for the 32 levels of an engine. The S2 copies of the probe state and the two extra variants of S3
 and S4 add 214 flops, and carrying the state write to S4 about 460 more
 (see State write).
 
@@ -1065,5 +1118,6 @@ registers or short paths. Its paths into the level state from the outcome
 index (``i_upd_ctx``, ``i_upd_level``) end at -414.5 ps against -189.9 ps.
 In the engine that index is a register of S4 and the late inputs are the
 two compares, whose paths the run alone does not single out. In the
-engine's own synthesis with the look-ahead the worst path is that state
-write, at +48.1 ps (section Synthesis).
+engine's own synthesis with the look-ahead that state write was the worst
+path, at +48.1 ps, until it was carried from S2 (section Synthesis). The
+figures of this paragraph are of the pen before that change.
