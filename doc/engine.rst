@@ -1052,6 +1052,13 @@ has anyway. Synthesis removes their logic.
   of the pairs-left flags and of the next pairs test the new timing as they
   stand.
 
+Each of the three new checks was seen to fire in ``unit_eng_l3`` on a fault
+planted in a copy of the RTL: ``a_write_as_recomputed`` at 35 ns when the
+probe state without a cut was stepped on visits without a probe,
+``a_upd_from_s1`` when the probe flag was copied from ``i_s1_probe``
+instead of ``o_s1_probe``, and ``a_no_write_in_flight`` when the engine
+cleared the context of its S1 instead of the loaded one.
+
 The precondition is checked in simulation only on the engine's side. The
 pen proofs assume it, and the engine proof keeps ``jsd_pen`` as a black box
 and reads the RTL without its assertions, so ``a_one_stage_per_ctx``,
