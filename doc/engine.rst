@@ -67,14 +67,16 @@ S1     Context checks: state, kill, budget and the pairs-left flag of the
        recoded into signed digits (a 6-bit add). Gates for the rows of S2
        are formed. ``jsd_pen``: the visited level's state and the lowest
        level above it with pairs left, and on a horizontal visit of a
-       look-ahead context the probe pair, whose levels are recoded into
-       digits like the pair's. ``jsd_llr``: the two radius masks.
+       look-ahead context the stored levels of the probe pair, which are
+       recoded into digits like the pair's. ``jsd_llr``: the two radius
+       masks.
 S2     Residuals of both dimensions, as e, e + 8 and 8 - e (three trees
        per dimension), for the pair and again for the probe from the same
        b and diagonal. Child partial sums P - R[l][k] x of the rows below
        the level (one carry-save tree per component, without its final
        add). Child u (one tree per component). ``jsd_pen``: the visited
-       level's next state for both outcomes of the compare, and the open
+       level's next state for the four outcomes of the two compares, with
+       the probe state after each, and the open
        mask and highest-set search of the level above, which give the
        in-phase rank of its next pair. ``jsd_llr``: λ̄ of
        the context, masked, and the first two levels of both maxima (96 to
@@ -85,7 +87,8 @@ S3     Final adds of the child partial sums and their stack write. Rounded
        Parent metric T of the level. ``jsd_pen``: open mask and highest-set
        search for both outcomes, and for the pair above its quadrature rank
        (the diagonal less the in-phase rank, a 7-bit subtraction) and its
-       zig-zag levels.
+       zig-zag levels, and the zig-zag levels of the next probe pair for
+       both outcomes of the probe.
        ``jsd_llr``: two more levels of both maxima (24 to 6 values), the
        parts of the two radii.
 S4     s = T + d_I + d_Q, compared with every part of both radii (one tree
@@ -94,8 +97,8 @@ S4     s = T + d_I + d_Q, compared with every part of both radii (one tree
        and a 7-bit increment). Turn registers, path, parent metric and
        context state by the outcome. ``jsd_pen``: quadrature ranks and
        zig-zag levels of the candidates for both outcomes of the pair and
-       of the probe, the level's new state with the probe's cut, entry of
-       the child. ``jsd_llr``: leaf decision.
+       of the probe, the level's new state picked from four states
+       carried from S2, entry of the child. ``jsd_llr``: leaf decision.
 S5     λ̄ of every bit after a leaf, compared with Tc and with the clip
        level at once. This stage overlaps S1 of the next turn of the same
        context, which reads no λ̄.
@@ -150,8 +153,9 @@ The stages come to about two adds as follows.
   with a copy of T of their own, and run beside the pair's. The next pair
   of the visited level is picked from four variants: the probe's outcome
   picks the two of its cut, and the pair's outcome makes the last select,
-  so its path has the same depth as without the probe. The estimate's shift and increment are
-  narrow.
+  so its path has the same depth as without the probe. The level's new
+  state is picked by the same two compares from registers, and S4 reads no
+  level state. The estimate's shift and increment are narrow.
 * S5: every λ̄ of the context is compared with Tc and with the clip level
   in parallel, and Tc and the old λ_ML are clipped apart, so the new value
   is one select among clipped values and no compare waits for another.
@@ -279,13 +283,16 @@ enumerator asserts that every level with pairs left has an open position.
 The quadrature rank of the pair above is formed in S3 from registered
 copies of its in-phase rank and diagonal. ``jsd_pen`` still gives the rank
 of the selection cycle (``o_sel_rank_q``) for its own checker and formal
-harness, which apply the outcome in that cycle. The engine reads it only
+harness. The checker compares every selection with its model in that
+cycle, and the harness takes the ranks of a visit from it in S1 and
+returns them with the outcome three cycles later. The engine reads it only
 in an assertion that the S3 rank equals it.
 
 The state of the levels above the visited one cannot change between S1 and
 S4, since only S4 of the same context writes it. This includes the probe
-phase, bounds and cuts of every level. The visited level's state
-is likewise fixed from S1 to S4.
+phase, bounds and cuts of every level. The visited level's state is
+likewise fixed from S1 to S4, and the pen's state write relies on it (see
+State write under Look-ahead in the enumerator).
 
 A backtrack over several levels needs no extra turn. The levels between
 the visited one and the next level up with pairs left have their flags
@@ -524,11 +531,12 @@ Synthesis
 
 The figures below this paragraph are of the engine without the look-ahead
 probe. With the probe, and with the tie-key compare in S3, the engine alone
-(``make synth-units UNIT=jsd_eng``) has 183,603 cells and 31,245 registers
-and meets the clock by +48.1 ps, on the S4 state write of the enumerator
-(``s4_ctx_r`` into ``u_pen.level_r``). Its layout meets by +248.1 ps at WC
+(``make synth-units UNIT=jsd_eng``) had 183,603 cells and 31,245 registers
+and met the clock by +48.1 ps, on the S4 state write of the enumerator
+(``s4_ctx_r`` into ``u_pen.level_r``). Its layout met by +248.1 ps at WC
 (Jungfrau-SD implementation, section Release 1.1). In the full build the
-same path misses (Known issues).
+same path missed. The figures after the state write was carried from S2
+are given in Enumerator state write, at the end of this section.
 
 Each engine figure below was measured at the slow corner with the project
 SDC, with the synthesis settings that read the ASAP7 technology, cell and
@@ -702,6 +710,55 @@ open. The child u could stop at carry-save form in S2 and be added in S3
 beside the estimate product, which moves work between stages and must be
 written here and reviewed before its RTL changes.
 
+Enumerator state write
+~~~~~~~~~~~~~~~~~~~~~~
+
+The enumerator now writes the visited level from the states carried from
+S2 (see State write under Look-ahead in the enumerator). The engine alone
+was synthesized on the RTL before, after the carried write, and after a
+second change aimed at the two paths that missed in that run. The second
+change keeps the zig-zag levels of each level's next probe pair in the
+level state, formed in S3, so that the engine's digit recode of the probe
+follows the S1 read of the enumerator without a rank-to-level conversion.
+It also forms the difference of the result lanes with the metric in
+``jsd_eng_res`` as a carry-select sum of 8-bit blocks, where it was a ripple
+chain of 24 full adders behind the lane muxes.
+
+The figures come from ``make synth-units UNIT=jsd_eng``.
+
+=================================================  =========  =========  =========
+figure                                             before     carried    second
+                                                              write      change
+=================================================  =========  =========  =========
+cells                                              183,603    179,747    180,921
+registers                                          31,245     31,692     32,100
+worst setup slack                                  +48.1 ps   -18.3 ps   -65.5 ps
+same, by the synthesis layout estimate             +2.1 ps    +7.7 ps    +7.8 ps
+endpoints with negative slack                      0          9          24
+enumerator level state (``u_pen.level_r``)         +48.1 ps   +318.9 ps  +188.9 ps
+enumerator left flags (``u_pen.left_r``)           +54.1 ps   +529.8 ps  +463.5 ps
+enumerator S2 steps (``u_pen.s3_step_r``)          +233.9 ps  +133.8 ps  +69.2 ps
+probe digits of S2 (``u_calc.s2_probe_*``)         +144.9 ps  -14.1 ps   +683.2 ps
+result buffer (``u_out.u_res.out_r``)              +77.6 ps   -18.3 ps   +257.8 ps
+clip level (``u_llr.s5_clip_level_r``)             +120.4 ps  +26.4 ps   -65.5 ps
+=================================================  =========  =========  =========
+
+The carried write took the level state off the worst path and removed
+3,856 cells. It added 447 registers, against the estimate of about 460,
+and the stored probe levels 408 more (384 in the level state and 24 in S4).
+The paths into the level state now start at the S4 compares
+(``u_calc.s4_cost_r``).
+
+Every run meets the synthesis layout estimate by 2.1 to 7.8 ps, and the
+report of the last two misses on paths whose RTL did not change in that
+run. Synthesis sizes the cells until its own estimate meets and builds a
+sum written as an operator with a ripple carry chain, which its report
+times slower than the estimate, so the worst endpoint moves among the
+ripple-chain paths from run to run. The two paths of the second change
+now have hundreds of picoseconds to spare. The clip level, which misses
+after it, is the sum of Tc and C behind the S4 sum, two adds in series
+(``jsd_llr``), and was not changed.
+
 Known weaknesses
 ----------------
 
@@ -710,10 +767,11 @@ Known weaknesses
   its area nor its timing has been measured (see Synthesis).
 * The engine keeps λ̄ and the result in flops, so it is large. The R RAM
   takes eleven 32-word macros for 16 words, half of each macro unused.
-* The engine meets 360 MHz alone by 65.9 ps, and misses in the full build
-  by between 120.6 and 244.6 ps at worst, depending on the run, on the
-  child u of S2, the S4 context into ``jsd_llr`` and the enumerator's level
-  state from the S4 compare (see Synthesis).
+* The engine misses 360 MHz alone by 65.5 ps at 24 endpoints (``make
+  synth-units UNIT=jsd_eng``), on the clip level of ``jsd_llr``, which adds
+  C to Tc behind the S4 sum. The same RTL path had +26.4 and +120.4 ps in
+  the two runs before, and the synthesis layout estimate meets in every run
+  (see Enumerator state write under Synthesis).
 * Four contexts of one engine that end close together with long results
   queue at the result buffer, as described under Contexts. The 29-cycle
   worst case was worked out by hand, and no proof covers six-beat results.
@@ -743,6 +801,7 @@ field            bits   contents
 ``m_d``          7      diagonal cut m_D, L when nothing is cut
 ``m_i``          7      in-phase limit m_I
 ``m_q``          7      quadrature limit m_Q
+``probe_pam``    12     zig-zag levels of the next probe pair
 ===============  =====  ======================================================
 
 We keep no hi. In every phase hi equals the cut of that phase less one,
@@ -750,13 +809,16 @@ because both start at L-1 and L and a probe over sets both from d, so the
 bisection takes its upper bound from the cut and d = (lo + hi + 1) >> 1
 becomes (lo + m) >> 1.
 
-* The rank of the next probe is worked out when the state is written. S1
-  only reads it and turns it into levels with the stored slice and
-  direction, which a level has by its first horizontal visit. The pair is
-  (d, d), (d, 0) or (0, d) by phase, and rank 0 is the slice itself.
+* The rank of the next probe and the zig-zag levels of its pair are worked
+  out before the state is written. S3 turns the rank of each carried probe
+  state into levels with the slice and direction of the visit, and S1 only
+  reads the levels. The pair is (d, d), (d, 0) or (0, d) by phase, and rank
+  0 is the slice itself.
 * Entry sets phase D, lo = 0, the rank to L/2 and the three cuts to L
-  together with the staircase. Like the rest of the level, the fields carry
-  no reset and have a meaning only while the level's pairs-left flag is set.
+  together with the staircase. It leaves the probe levels, like the slice
+  and direction, to the first visit, which makes no probe and writes all
+  three. Like the rest of the level, the fields carry no reset and have a
+  meaning only while the level's pairs-left flag is set.
 * A probe update chains the phase moves in one write, so a stored level in
   phase D, I or Q always has lo < hi, and its probe rank lies above lo and
   at most hi.
@@ -795,14 +857,238 @@ rank, one mask of the current diagonal with them, and the masks of the next
 diagonal inside the old and the new cuts. A visit without a probe gives
 variants 2 and 3 equal to 0 and 1, which the pen asserts.
 
-The state written in S4 still comes from the stored level and the outcome
-ports, so a checker can apply an outcome in the selection cycle as before.
-The four variants of the step and both outcomes of the bisection are formed
-there from the stored level, and the two compares pick among them last.
 Before the look-ahead the removal entered the alive mask ahead of the
 staircase step, so the compare passed a 64-bit OR and the step's selects on
-its way into the level state. It now passes one 4-to-1 select, which is
-aimed at the miss of that path in the full build (see Synthesis).
+its way into the level state. It now passes one 4-to-1 select.
+
+State write
+~~~~~~~~~~~
+
+The visited level's new state is formed in S2 together with the four
+variants and carried to S4 in registers, so S4 reads no level state. The two
+compares pick one of the four carried states by the index {probe cut made,
+pair removed}, which also picks the next pair, and the state is written at
+``{i_upd_ctx, i_upd_level}``.
+
+* S1 reads the visited level once (``s1_level``), the read that the probe
+  pair already takes. On the level's first visit S2 takes the slice and the
+  direction from ``i_s1_p0`` and ``i_s1_up`` instead of the stored fields,
+  which entry leaves undefined.
+* S2 forms the four staircase steps (diagonal, alive mask, limit) and the
+  probe state after both outcomes of the probe. The state without a cut is
+  the bisection step of a probe under the radius, or the stored state when
+  the visit makes no probe. The state with a cut is the step of a probe over
+  the radius. For this S2 takes lo and t from the S1 read, besides the
+  phase, rank and cuts that it takes already.
+* S3 holds the four steps, which its highest-set searches read already, and
+  the two probe states, and forms the levels of the next probe pair of each
+  probe state from the slice and direction that S2 holds.
+* S4 holds the alive mask and the limit of each step next to the diagonal,
+  rank and found bit that it holds already, the two probe states and their
+  probe levels.
+
+================  =========================================  ================
+field             written from                               picked by
+================  =========================================  ================
+diagonal, alive   step of the variant, S4 registers          cut made, pair
+mask, limit                                                  removed
+probe state       state after the probe's outcome, S4        cut made
+                  registers
+probe levels      levels of that state's next probe, S4      cut made
+                  registers
+p0, up            S4 copy of the S2 value, which is the      none
+                  slice from the S1 ports on a first visit
+                  and the stored fields otherwise
+code              not written
+pairs-left flag   found bit of the variant, S4 register      cut made, pair
+                                                             removed
+================  =========================================  ================
+
+The cut-made bit of the index stays ``i_upd_probe && i_upd_probe_over``.
+p0, up and the probe levels are written on every visit. On a horizontal
+visit the S4 copy of p0 and up equals the stored value by the argument
+below, so the slice gate of the write goes away.
+
+The pairs-left flag takes the found bit of S3 instead of a test of the
+written alive mask. A step has an open position exactly when its alive mask
+has a bit set. A step that stays on its diagonal keeps an alive position
+below the visited rank, which is its limit plus one, and a step to the next
+diagonal sets the limit to that diagonal, at or above every position of its
+grid.
+
+Accesses to a level
+^^^^^^^^^^^^^^^^^^^
+
+The table lists every access to the level state of context c around a visit
+of level k whose S1 is in cycle t. A write in cycle n is seen by reads from
+cycle n+1 on.
+
+=======================  =============  ========================  ===========
+access                   entries        fields                    cycle
+=======================  =============  ========================  ===========
+S4 write and entry of    any level of   as below                  t-1
+the previous turn of c   c
+S1 read of the visit     {c, k}         all but the limit         t
+selection of the pair    {c, j}, j > k  diagonal, alive mask,     t+1
+above (S2)                              limit, code, p0, up
+outcome and entry of     {c', any}      as below                  t, t+1, t+2
+the other contexts c'
+S4 write of the visit    {c, k}         diagonal, alive mask,     t+3
+                                        limit, probe state and
+                                        levels, p0, up,
+                                        pairs-left flag
+entry of the child on a  {c, k-1}       all but p0, up and the    t+3
+descent                                 probe levels, and the
+                                        flag set
+entry on a root turn     {c, nt-1}      as for the child          S4 of a
+                                                                  root turn
+clear at the last load   every level    pairs-left flags only     last load
+beat                     of c                                     beat
+=======================  =============  ========================  ===========
+
+The values formed from the S1 read are still exact at the S4 write because
+nothing writes entry {c, k} in cycles t to t+2. The pen writes a level in
+two ways only, by the outcome of a visit at ``i_upd_ctx``/``i_upd_level``
+and by an entry at ``i_enter_ctx``/``i_enter_level``. The clear at
+``i_clear_ctx`` changes pairs-left flags only, which neither the S2
+variants nor the write read. The argument rests on this engine behaviour:
+
+* Both write addresses take their context from ``s4_ctx_r``, the copy of
+  the issue counter three cycles late. The counter steps in every cycle and
+  the engine has four contexts, so c is in S4 only in t-1 and t+3, and a
+  context never has two visits in S2 to S4 (``a_one_stage_per_ctx``). The
+  argument needs at least as many contexts as stages.
+* In t+3 the outcome writes level k, and an entry writes the child
+  ``s4_child_r``, which is k-1 on a descent (``next_child`` of
+  ``jsd_eng_turn``). ``a_enter_other_level`` asserts that the two never
+  meet.
+* A root turn is a turn of its own, made in ROOT, and a visit is made only
+  in SEARCH (``s1_root`` and ``s1_visit``). The root's entry of level nt-1
+  therefore never lands in the S4 of a visit, and the root's S4 comes
+  without ``i_upd_valid``.
+* The clear comes from the last load beat (``load_done``), and a context is
+  loaded only in FREE or LOAD (``a_load_to_waiting_ctx``). A context with a
+  visit in S2 to S4 stays in SEARCH until its next S1 at t+4, because
+  SEARCH is left only by an end turn in the context's own S1 (``s1_end``,
+  which the result buffer can take in the same cycle). A clear that met
+  the visit anyway would change no carried value. A clear in t to t+2
+  would be undone by the S4 write, which sets the flag of the visited
+  level from its variant, as before the change. A clear in t+3 wins over
+  the write, because the clear is applied last.
+* The outcome ports carry the S1 values three cycles late through the
+  engine's stage registers, which have no enable. ``s4_visit_r``,
+  ``s4_ctx_r``, ``s4_level_r``, ``s4_rank_r``, ``s4_slice_r``,
+  ``s4_pair_r``, ``s4_up_r`` and ``s4_probe_r`` are the copies of
+  ``s1_visit``, ``issue_ctx_r``, ``s1_level``, ``turn_rank``,
+  ``turn_slice``, ``s1_pair``, ``s1_up`` and ``s1_probe``. The valids of the
+  engine's and the pen's stages are reset, so a visit in S2 or S3 when a
+  reset starts writes nothing. A visit in S4 in the first reset cycle still
+  writes its level, because the valid clears only at the end of that
+  cycle. This is harmless, before the change and after it, since
+  ``left_r`` is cleared at the same edge. A kill seen after S1 does not
+  stop the visit, which writes as before.
+
+The write now belongs to the visit presented in S1 three cycles earlier. An
+outcome with no S1 behind it would write whatever the stage registers hold,
+so an outcome can no longer be applied in the selection cycle alone. The
+proof harness already drives S1 and the outcome three cycles apart with one
+turn per context, and it assumes no entry of the visited level and no clear
+of its context while the turn is in flight. The engine enters another
+level of the same context during a turn only in t+3, the child of a
+descent, and never in t to t+2. The harness allows such an entry in any of
+t to t+3 at any other level, which the argument allows as well.
+
+Ports and checks
+^^^^^^^^^^^^^^^^
+
+``i_upd_valid``, ``i_upd_ctx`` and ``i_upd_level`` stay the valid and the
+address of the write, and ``i_upd_remove``, ``i_upd_probe`` and
+``i_upd_probe_over`` its select. ``i_upd_rank_i``, ``i_upd_rank_q``,
+``i_upd_slice``, ``i_upd_p0`` and ``i_upd_up`` no longer reach the state. We
+keep them for the checks, because the visit assertions of the pen and its
+proof checker read them, and the engine drives them from registers that it
+has anyway. Synthesis removes their logic.
+
+* ``a_upd_from_s1``: ``i_upd_valid`` equals the pen's own S4 valid, and on
+  a visit the context, level, in-phase rank, slice and probe flag of the
+  outcome equal the pen's copies of its S1 inputs, and p0 and up too on a
+  first visit. The copies of context, level, rank, slice and probe flag
+  serve the checks only.
+* ``a_no_write_in_flight``: no entry lands at the S1, S2 or S3 address of a
+  valid visit, and no clear of a context with a visit in S1 to S4. With
+  ``a_enter_other_level`` for the S4 address, this is the precondition of
+  the argument above, written as the proof harness assumes it. It reuses
+  the copies of ``a_upd_from_s1``.
+* ``a_write_as_recomputed``: the state write as the pen formed it before,
+  from the level read in S4 and the outcome ports, is kept as a reference.
+  On every outcome the written diagonal, alive mask, limit, probe state,
+  probe levels, p0, up and pairs-left flag must equal it. This tests the argument in every
+  simulation that contains the pen, whereas the proof checker is bound
+  only in the proofs and the ``sva_eng`` tests. It fires only where a
+  carried value differs from the reference, so a clear that meets a turn,
+  which changes no carried value, is caught by ``a_no_write_in_flight`` and
+  ``a_sel_has_pair`` instead.
+* ``a_probe_pam_stored``: on every probe the levels read in S1 equal the
+  conversion of the stored rank with the stored slice and direction, as S1
+  formed them before the levels were stored.
+* ``a_next_pair_matches_outcome`` compared the found bit of the picked
+  variant with the written flag, which now come from one register. It now
+  compares the found bit with the written alive mask being non-zero. This
+  holds for every input of the staircase step and the open mask, so it
+  checks a fixed property of those two functions (it fails, for example,
+  if the limit of a stay is set to the visited rank less two), not the
+  timing of the write. In simulation ``a_write_as_recomputed`` implies it.
+* The assertions that read the visited level in S4 (``a_visited_alive``,
+  ``a_visited_on_diag``, ``a_visit_order``, ``a_visited_inside_cuts``,
+  ``a_alive_on_grid``, ``a_probe_not_first`` and the checks of the cuts,
+  phase and bounds) keep that read. The reference, the copies, the
+  removed-pair tracker and every assertion that reads them sit in the part
+  of the RTL that synthesis does not read (``SYNTHESIS`` defined), so that
+  the synthesis, equivalence and elaboration runs see no S4 read of the
+  level state and no name that they lack. The checks of the cuts, phase
+  and bounds compare the written probe state with the stored one.
+* The proof checker applies its model's update in S4 from the outcome ports
+  and its own stored state, apart from the carried registers, so its checks
+  of the pairs-left flags and of the next pairs test the new timing as they
+  stand.
+
+Each of the three new checks was seen to fire in ``unit_eng_l3`` on a fault
+planted in a copy of the RTL: ``a_write_as_recomputed`` at 35 ns when the
+probe state without a cut was stepped on visits without a probe,
+``a_upd_from_s1`` when the probe flag was copied from ``i_s1_probe``
+instead of ``o_s1_probe``, and ``a_no_write_in_flight`` when the engine
+cleared the context of its S1 instead of the loaded one.
+
+The precondition is checked in simulation only on the engine's side. The
+pen proofs assume it, and the engine proof keeps ``jsd_pen`` as a black box
+and reads the RTL without its assertions, so ``a_one_stage_per_ctx``,
+``a_load_to_waiting_ctx`` and the two pen checks above run only in the
+engine and top-level simulations.
+
+Cost and path
+^^^^^^^^^^^^^
+
+Each variant carries its alive mask (64 bits) and limit (7 bits) from S3
+into S4, 284 flops for the four, because S3 holds the whole steps already
+and S4 their diagonals. The two probe states take 41 bits each in S3 and in
+S4, 164 flops, and S2 takes lo and t, 12 flops. This comes to about 460
+flops per engine, or 5,520 for twelve engines. The change removes the S4
+read of the level state (32 entries of the 115 bits that the write used,
+namely diagonal, alive mask, code and probe state) and the S4 copies of
+four staircase steps, three cut masks and two bisection steps. S2 gains two
+bisection steps, each a 7-bit sum and compare and a halving. The engine's
+synthesis counts 447 more registers and 3,856 fewer cells. The stored
+probe levels add 12 bits per level and 24 in S4, 408 registers (see
+Enumerator state write under Synthesis).
+
+In both full builds the worst path starts at ``s4_ctx_r``, which selects
+the read of every bit of the 32 level entries, and runs through the cut
+masks, the staircase step and the 4-to-1 select into ``level_r`` and
+``left_r``. After the change ``s4_ctx_r`` and ``s4_level_r`` only decode the
+write enable of each entry, and the write data come from registers through
+the one select. The paths that remain into the level state start at the two
+compares of S4 and pass that select and the write mux of each entry. In the
+engine alone they have +188.9 ps.
 
 Stage budget
 ~~~~~~~~~~~~
@@ -810,20 +1096,23 @@ Stage budget
 The look-ahead adds no add wider than 8 bits to any stage of the pen, and
 the selection of the pair above (``o_sel_*``) reads no look-ahead field.
 
-* S1: the level read that S2 already takes, a select of the probe rank by
-  phase and two rank-to-level conversions of 6 bits. The engine's digit
-  recode follows.
+* S1: the level read that S2 already takes, which gives the stored levels
+  of the probe pair. The engine's digit recode follows.
 * S2: two 8-bit subtractions per mask for the cut edges, a constant compare
-  per position, and four staircase steps side by side instead of two. Each
-  step is still a compare per position, a 64-bit OR and two mask ANDs.
-* S3: four highest-set searches of six select levels instead of two.
-* S4: eight rank-to-level conversions instead of four. The state write
-  forms four staircase steps instead of one, and the bisection (a 7-bit
-  sum and compare, and a halving) beside them, all from the level read.
+  per position, four staircase steps side by side instead of two, and the
+  two bisection steps of the state write. Each staircase step is still a
+  compare per position, a 64-bit OR and two mask ANDs.
+* S3: four highest-set searches of six select levels instead of two, and
+  beside them four rank-to-level conversions of 6 bits for the probe levels
+  of both probe states.
+* S4: eight rank-to-level conversions instead of four. The state write is
+  one 4-to-1 select of registered states by the two compares and reads no
+  level state.
 
-The level state grows by 41 bits, or 1,312 flops for the 32 levels of an
-engine. The S2 copies of the probe state and the two extra variants of S3
-and S4 add 214 flops.
+The level state grows by 53 bits (41 of probe state and 12 of probe
+levels), or 1,696 flops for the 32 levels of an engine. The S2 copies of the probe state and the two extra variants of S3
+and S4 add 214 flops, and carrying the state write to S4 about 460 more
+(see State write).
 
 Synthesized alone (``make synth-units UNIT=jsd_pen``), the pen has 30,746
 cells and 4,931 registers, against 18,982 and 3,409 for the same run on
@@ -836,5 +1125,6 @@ registers or short paths. Its paths into the level state from the outcome
 index (``i_upd_ctx``, ``i_upd_level``) end at -414.5 ps against -189.9 ps.
 In the engine that index is a register of S4 and the late inputs are the
 two compares, whose paths the run alone does not single out. In the
-engine's own synthesis with the look-ahead the worst path is that state
-write, at +48.1 ps (section Synthesis).
+engine's own synthesis with the look-ahead that state write was the worst
+path, at +48.1 ps, until it was carried from S2 (section Synthesis). The
+figures of this paragraph are of the pen before that change.
