@@ -59,6 +59,13 @@ sim_coverage = $(PYTHON) -B dv/cov/cov_run.py --builds $(COV_BUILD_DIR) \
 
 sim_run = $(if $(filter coverage,$(SIM)),$(sim_coverage),$(if $(filter verilator,$(SIM)),$(sim_verilator),$(sim_poppy)))
 
+# Elaboration alone, in the simulator of SIM, where coverage means Verilator
+# $(1) top, $(2) parameters, $(3) sources and file lists
+sim_elab_poppy = $(POPPY) elab --timescale $(SIM_TIMESCALE) $(addprefix -G,$(2)) $(3) --top $(1)
+sim_elab_verilator = $(VERILATOR) --lint-only --timing --timescale $(SIM_TIMESCALE) -Wno-fatal \
+	--quiet-stats --top-module $(1) $(addprefix -G,$(2)) $(3)
+sim_elab = $(if $(filter coverage verilator,$(SIM)),$(sim_elab_verilator),$(sim_elab_poppy))
+
 # SYNTHESIS
 # Slow corner of the platform's RVT cells, then every macro view. The macro
 # views are in ns and the cells in ps, so the cells are read first.
