@@ -223,8 +223,8 @@ pnr:
 # MUTANTS
 # Survivors recorded in the table are listed known issues. Any other mutant
 # that is not killed fails the run.
-mutants:
-	@$(PYTHON) -B dv/mutants/run.py --jobs $(JOBS) --ci
+mutants: mutants_selftest
+	@$(PYTHON) -B dv/mutants/run.py --jobs $(JOBS) --ci --build-dir $(BUILD_DIR)
 
 # FORMAL
 # The jobs run in parallel, each with its output kept together.

@@ -390,9 +390,21 @@ COV_BUILD_DIR ?= $(abspath $(BUILD_DIR))/coverage/builds
 # same script with --ci, which accepts the survivors that the table records.
 # Mutant equivalence runs outside CI, and every job stops after its own
 # SymbiYosys time limit.
-.PHONY: dv_mutants mutants_equiv
+.PHONY: dv_mutants mutants_equiv mutant_build mutants_selftest
 dv_mutants:
-	$(PYTHON) -B dv/mutants/run.py --jobs $(JOBS)
+	$(PYTHON) -B dv/mutants/run.py --jobs $(JOBS) --build-dir $(BUILD_DIR)
+
+# Build check of a mutated copy: jsd_top of VARIANT read by slang and
+# elaborated in the simulator of SIM. The runner calls it for every build
+# whose file list holds the mutated file.
+mutant_build:
+	@$(SLANG) -q --top jsd_top -f rtl/lint/slang.f -f rtl/jsd_$(VARIANT).f -f $(MACRO_MODELS)
+	@$(call sim_elab,jsd_top,,-f rtl/jsd_$(VARIANT).f -f $(MACRO_MODELS))
+
+# The runner's build check on a syntax fault in a file of one build only,
+# which must come out as a mutant that does not build
+mutants_selftest:
+	@$(PYTHON) -B dv/mutants/selftest.py --build-dir $(BUILD_DIR)
 
 mutants_equiv:
 	$(PYTHON) -B dv/mutants/equiv/run_equiv.py --jobs $(JOBS) $(if $(IDS),--ids $(IDS))

@@ -2,10 +2,12 @@
 """Run each mutant of mutants.tsv, or each probe of probes.tsv, against its test on a copy of the tree.
 
 A mutant is killed when its test fails on the copy, by the testbench's cycle
-watchdog too. A mutated file that fails slang on the mm build, a test that
-fails without the mutant, and a run stopped by the wall-clock limit are no
-kill. A probe fires when its test fails on the copy with the probe's text in
-its log, and it runs only in the simulators of its last column.
+watchdog too. A mutant that does not build, a test that fails without the
+mutant, and a run stopped by the wall-clock limit are no kill. A mutant
+builds when every build whose file list holds the mutated file passes slang
+and elaborates in the simulator that runs the test. A probe fires when its
+test fails on the copy with the probe's text in its log, and it runs only in
+the simulators of its last column.
 """
 import argparse
 import concurrent.futures
@@ -25,9 +27,10 @@ from run_tests import ListError, note, read_list, run_one  # noqa: E402
 TABLE = HERE / "mutants.tsv"
 PROBES = HERE / "probes.tsv"
 FIELDS = ["id", "file", "line", "class", "operator", "old", "new", "test", "result"]
-WORK = ROOT / "build" / "mutants"
+BUILD_DIR = "build"
+WORK = ROOT / BUILD_DIR / "mutants"
 SNAPSHOT = WORK / "snapshot"  # every copy is taken from this one, so all see the same tree
-SLANG = os.environ.get("SLANG", "slang")
+BUILDS = ("mm", "stream")
 SETTLED = ("waived", "equivalent")  # survivors closed without a kill
 
 
@@ -69,17 +72,44 @@ def mutate_text(text, row):
 # COPIES AND TESTS
 
 def copy_tree(dest, source=None):
+    source = source or SNAPSHOT
+    # The build folder may lie in the tree under another name, and it holds
+    # the copies themselves.
+    outputs = {"build", Path(BUILD_DIR).parts[0]}
+
+    def ignore(folder, names):
+        skip = {name for name in names if name in (".git", "__pycache__", "build")}
+        if Path(folder) == source:
+            skip |= outputs & set(names)
+        return skip
+
     if dest.exists():
         shutil.rmtree(dest)
-    shutil.copytree(source or SNAPSHOT, dest, symlinks=True,
-                    ignore=shutil.ignore_patterns("build", ".git", "__pycache__"))
+    shutil.copytree(source, dest, symlinks=True, ignore=ignore)
 
 
-def builds(dest):
-    command = [SLANG, "-q", "--top", "jsd_top", "-f", "rtl/lint/slang.f", "-f", "rtl/jsd_mm.f",
-               "-f", "rtl/macros/jsd_macros_sim.f"]
-    result = subprocess.run(command, cwd=dest, capture_output=True, text=True)
-    return result.returncode == 0, (result.stdout + result.stderr).strip()
+def builds_of(dest, file):
+    """The builds whose file list holds the file."""
+    return [variant for variant in BUILDS
+            if file in (dest / "rtl" / f"jsd_{variant}.f").read_text().split()]
+
+
+def builds(dest, variants, sim):
+    """(True, "") when every build of variants passes slang and the simulator's elaboration.
+
+    Otherwise (False, the failed build and its first error line).
+    """
+    env = {k: v for k, v in os.environ.items() if k not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
+    for variant in variants:
+        command = ["make", "--no-print-directory", "mutant_build", f"VARIANT={variant}",
+                   f"SIM={sim}", "BUILD_DIR=build"]
+        result = subprocess.run(command, cwd=dest, capture_output=True, text=True, env=env,
+                                stdin=subprocess.DEVNULL)
+        if result.returncode != 0:
+            lines = (result.stdout + result.stderr).strip().splitlines()
+            errors = [line for line in lines if "error" in line.lower()]
+            return False, f"{variant} build: " + ((errors or lines or ["no message"])[0]).strip()
+    return True, ""
 
 
 def run_test(dest, test, sim):
@@ -105,9 +135,12 @@ def judge(row, sim, probe):
         return "not run", "line gone"
     path.write_text(text)
     if not probe:
-        ok, message = builds(dest)
+        variants = builds_of(dest, row["file"])
+        if not variants:
+            return "error", f"{row['file']} is in no build's file list"
+        ok, message = builds(dest, variants, sim)
         if not ok:
-            return "does not build", message.splitlines()[0] if message else ""
+            return "does not build", message
     passed, detail, log = run_test(dest, row["test"], sim)
     if passed is None:
         return "error", detail
@@ -194,6 +227,13 @@ def report_mutants(rows, chosen, results, args):
     return 0
 
 
+def set_build_dir(build_dir, name):
+    global BUILD_DIR, WORK, SNAPSHOT
+    BUILD_DIR = build_dir
+    WORK = ROOT / build_dir / name
+    SNAPSHOT = WORK / "snapshot"
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--ids", help="comma-separated ids")
@@ -203,12 +243,9 @@ def main():
     parser.add_argument("--record", action="store_true", help="write the results into the table")
     parser.add_argument("--ci", action="store_true",
                         help="pass while every mutant is killed or is a recorded survivor")
+    parser.add_argument("--build-dir", default=BUILD_DIR, help="folder of the copies, in the tree")
     args = parser.parse_args()
-
-    global WORK, SNAPSHOT
-    if args.probes:
-        WORK = ROOT / "build" / "probes"
-        SNAPSHOT = WORK / "snapshot"
+    set_build_dir(args.build_dir, "probes" if args.probes else "mutants")
     rows = read_tsv(PROBES if args.probes else TABLE)
     chosen = rows
     if args.ids:
@@ -225,9 +262,9 @@ def main():
 
     WORK.mkdir(parents=True, exist_ok=True)
     copy_tree(SNAPSHOT, ROOT)
-    ok, message = builds(SNAPSHOT)
+    ok, message = builds(SNAPSHOT, BUILDS, args.sim)
     if not ok:
-        print(f"the unmutated tree does not pass slang, so no row can be judged:\n{message}")
+        print(f"the unmutated tree does not build, so no row can be judged: {message}")
         return 1
     results = run_all(chosen, args.sim, args.jobs, args.probes)
     if args.probes:
