@@ -388,8 +388,9 @@ COV_BUILD_DIR ?= $(abspath $(BUILD_DIR))/coverage/builds
 # MUTANTS
 # Every survivor fails this rule. The Makefile's mutants target runs the
 # same script with --ci, which accepts the survivors that the table records.
-# Mutant equivalence runs outside CI, and every job stops after its own
-# SymbiYosys time limit.
+# Mutant equivalence runs outside CI. The engines of its miters stop after a
+# time limit of their own, which the model build before them does not count
+# against.
 .PHONY: dv_mutants mutants_equiv mutant_build mutants_selftest
 dv_mutants:
 	$(PYTHON) -B dv/mutants/run.py --jobs $(JOBS) --build-dir $(BUILD_DIR)
@@ -407,7 +408,7 @@ mutants_selftest:
 	@$(PYTHON) -B dv/mutants/selftest.py --build-dir $(BUILD_DIR)
 
 mutants_equiv:
-	$(PYTHON) -B dv/mutants/equiv/run_equiv.py --jobs $(JOBS) $(if $(IDS),--ids $(IDS))
+	$(PYTHON) -B dv/mutants/equiv/run_equiv.py --jobs $(JOBS) --build-dir $(BUILD_DIR) $(if $(IDS),--ids $(IDS))
 
 # FORMAL PROPERTIES
 # The Makefile's formal target runs dv_formal. Each job runs from dv/formal,

@@ -1,14 +1,15 @@
 #!/usr/bin/env python3
 """Prove surviving mutants of mutants.tsv equivalent to the design, or show them different.
 
-Each row applies its mutant line to a copy of one file under build/muteq/run/<id>/
-and renames the copy's module. A row passes when its verdict is the one it
-expects. A trace, an error, a time-out or an undecided proof where a proof
-is expected fails. --tree takes the RTL from another checkout.
+Each row applies its mutant line to a copy of one file under muteq/run/<id>/
+of the build folder and renames the copy's module. A row passes when its
+verdict is the one it expects. A trace, an error, a time-out or an undecided
+proof where a proof is expected fails. --tree takes the RTL from another checkout.
 """
 import argparse
 import concurrent.futures
 import json
+import os
 import re
 import shutil
 import subprocess
@@ -20,7 +21,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
 from run import ROOT, TABLE, mutate_text, read_tsv  # noqa: E402
 
-WORK = ROOT / "build" / "muteq" / "run"
+WORK = ROOT / "build" / "muteq" / "run"  # under --build-dir
 SUFFIX = "_mutant"
 SOURCE_ROOT = ROOT  # RTL tree, changed by --tree
 
@@ -34,7 +35,12 @@ CASES = {
 }
 PAIRED = {"M00"}  # the proof asserts every flop equal to its namesake, by k-induction
 BMC_DEPTH = 12
-TIME_LIMIT = 300  # seconds for each SymbiYosys task
+# The engines of abc stop after TIME_LIMIT seconds of their own, and the model
+# build before them is not counted, since it took the whole limit on a loaded
+# machine. RUN_LIMIT stops a whole run, model and trace included. The k-induction
+# of a PAIRED row has no limit of its own, so its run stops after TIME_LIMIT.
+TIME_LIMIT = 300
+RUN_LIMIT = 1800
 
 # STRUCTURAL PROOFS
 # id: (row of mutants.tsv, unit, signals left unpaired, pairs that must stay
@@ -121,6 +127,10 @@ def sources(mutant):
     return file_list("macros/jsd_macros_sim.f") + file_list("jsd_mm.f") + [str(f) for f in mutant]
 
 
+def shown(path):
+    return os.path.relpath(path, ROOT)
+
+
 def fresh(identity):
     shutil.rmtree(WORK / identity, ignore_errors=True)
     (WORK / identity).mkdir(parents=True)
@@ -173,14 +183,61 @@ def yosys(dest, name, script, limit=None):
                           capture_output=True, text=True, timeout=limit)
 
 
-def sby(dest, name, text=None, task=None):
-    """Status word of a SymbiYosys run, ERROR when it left none."""
+def sby(dest, name, text=None, tasks=()):
+    """Status word of a SymbiYosys run, or a list of one per task, ERROR where it left none.
+
+    The tasks run side by side in one call. Two calls on one file share its
+    status database, and in one run the second call ended right after
+    copying its files, where it opens that database, and left no status.
+    """
     if text:
         (dest / f"{name}.sby").write_text(text)
-    subprocess.run(["sby", "-f", f"{name}.sby"] + ([task] if task else []), cwd=dest,
-                   capture_output=True, text=True)
-    status = dest / (f"{name}_{task}" if task else name) / "status"
-    return status.read_text().split()[0] if status.exists() else "ERROR"
+    with open(dest / f"{name}.out", "w") as output:
+        subprocess.run(["sby", "-f", f"{name}.sby", *tasks], cwd=dest, stdout=output,
+                       stderr=subprocess.STDOUT)
+    words = []
+    for task in tasks or [None]:
+        status = dest / (f"{name}_{task}" if task else name) / "status"
+        words.append(status.read_text().split()[0] if status.exists() else "ERROR")
+    return words if tasks else words[0]
+
+
+def bmc_status(folder, verdict):
+    """The verdict of an abc bmc3 run, with PASS kept only where every frame was checked.
+
+    bmc3 stopped by its time limit prints the frames it finished, and
+    SymbiYosys takes that for a pass.
+    """
+    if verdict != "PASS":
+        return verdict
+    log = folder / "engine_0" / "logfile.txt"
+    text = log.read_text(errors="replace") if log.exists() else ""
+    frames = re.findall(r"No output asserted in (\d+) frames\. Resource limit reached \((\w+)", text)
+    if frames and int(frames[-1][0]) >= BMC_DEPTH and frames[-1][1] != "timeout":
+        return "PASS"
+    if "reachable states are visited" in text:
+        return "PASS"
+    return "TIMEOUT"
+
+
+def clock(line):
+    hours, minutes, seconds = (int(n) for n in line.split()[1].split(":"))
+    return hours * 3600 + minutes * 60 + seconds
+
+
+def sby_times(folder):
+    """Seconds of the model build and of the engine in a SymbiYosys run, from its log."""
+    log = folder / "logfile.txt"
+    lines = log.read_text(errors="replace").splitlines() if log.exists() else []
+    lines = [line for line in lines if re.match(r"SBY \d+:\d+:\d+ ", line)]
+    start = [clock(line) for line in lines if "engine_0: starting process" in line]
+    end = [clock(line) for line in lines if "engine_0: finished" in line]
+    if not lines or not start:
+        return "no engine ran"
+    model = (start[0] - clock(lines[0])) % 86400
+    if not end:
+        return f"model {model} s, engine stopped"
+    return f"model {model} s, engine {(end[0] - start[0]) % 86400} s"
 
 
 def sby_text(**sections):
@@ -305,19 +362,24 @@ def check_miter(identity, rows, dest):
     (dest / "miter.sby").write_text(sby_text(
         tasks=["bmc", "prove"],
         options=["bmc: mode bmc", f"bmc: depth {BMC_DEPTH}", "prove: mode prove",
-                 "prove: depth 4" if pairs else "", f"timeout {TIME_LIMIT}"],
-        engines=["bmc: abc bmc3", f"prove: {'smtbmc yices' if pairs else 'abc pdr'}"],
+                 "prove: depth 4" if pairs else "", f"bmc: timeout {RUN_LIMIT}",
+                 f"prove: timeout {TIME_LIMIT if pairs else RUN_LIMIT}"],
+        engines=[f"bmc: abc bmc3 -T {TIME_LIMIT}",
+                 f"prove: {'smtbmc yices' if pairs else f'abc pdr -T {TIME_LIMIT}'}"],
         script=["bmc: read_rtlil miter.il", f"prove: read_rtlil {prove_il}",
                 "read -formal jsd_miter_top.sv", "prep -top jsd_miter_top"],
         files=["miter.il", "jsd_miter_top.sv", prove_il if pairs else ""]))
-    with concurrent.futures.ThreadPoolExecutor(max_workers=2) as pool:
-        bmc, prove = pool.map(lambda task: sby(dest, "miter", task=task), ("bmc", "prove"))
+    bmc, prove = sby(dest, "miter", tasks=("bmc", "prove"))
+    bmc = bmc_status(dest / "miter_bmc", bmc)
+    times = f"bmc {sby_times(dest / 'miter_bmc')}, proof {sby_times(dest / 'miter_prove')}"
     if prove == "PASS":
-        return "equivalent", f"{'k-induction on the pairing' if pairs else 'abc pdr'}, full proof (bmc {bmc})"
+        return ("equivalent", f"{'k-induction on the pairing' if pairs else 'abc pdr'}, full proof "
+                f"(bmc {bmc}), {times}")
     if bmc == "FAIL" or (prove == "FAIL" and not pairs):
         task = "bmc" if bmc == "FAIL" else "prove"
-        return "different", f"trace {(dest / f'miter_{task}' / 'engine_0' / 'trace.vcd').relative_to(ROOT)}"
-    return "undecided", f"bmc {bmc} at depth {BMC_DEPTH}, proof {prove}"
+        return ("different", f"trace {shown(dest / f'miter_{task}' / 'engine_0' / 'trace.vcd')}, "
+                f"{times}")
+    return "undecided", f"bmc {bmc} at depth {BMC_DEPTH}, proof {prove}, {times}"
 
 
 # STRUCTURAL PROOFS
@@ -395,7 +457,7 @@ def check_structural(identity, rows, dest):
     log = dest / "equiv.log"
     text = log.read_text() if log.exists() else ""
     status = re.findall(r"Of those cells (\d+) are proven and (\d+) are unproven", text)
-    where = log.relative_to(ROOT)
+    where = shown(log)
     if not status:
         return "error", f"no equiv_status result, see {where}"
     proved, left = (int(n) for n in status[-1])
@@ -410,7 +472,7 @@ def check_structural(identity, rows, dest):
             return ("equivalent", f"{proved} pairs proved by equiv_simple, {asserted} pairs and "
                     f"{guarded} by k-induction to depth {GUARD_DEPTH}, {seconds} s")
         return (undecided(verdict, "unproved guard"), f"k-induction {verdict} on {asserted} pairs and "
-                f"{guarded}, {seconds} s, see {(dest / 'guard').relative_to(ROOT)}")
+                f"{guarded}, {seconds} s, see {shown(dest / 'guard')}")
     seconds = round(time.monotonic() - start)
     if result.returncode == 0 and left == 0 and "Equivalence successfully proven!" in final:
         merged = int(status[0][0])
@@ -471,7 +533,7 @@ def check_invariant(identity, rows, dest):
               "opt -fast", "setundef -anyseq", f"write_rtlil {dest / 'model.il'}",
               f"write_json {dest / 'model.json'}", ""]
     if yosys(dest, "model", "\n".join(lines)).returncode != 0:
-        return "error", f"the miter did not build, see {(dest / 'model.log').relative_to(ROOT)}"
+        return "error", f"the miter did not build, see {shown(dest / 'model.log')}"
     design = json.loads((dest / "model.json").read_text())["modules"][miter]
     asserted = pair_registers(identity, dest, design, miter)
     verdict = sby(dest, "miter", prove_sby("pairs.il", INVARIANT_DEPTH, f"prep -top {miter}"))
@@ -480,7 +542,7 @@ def check_invariant(identity, rows, dest):
         return ("equivalent", f"{asserted} registers paired and the masked rows, by k-induction "
                 f"to depth {INVARIANT_DEPTH} under {job}, {seconds} s")
     return (undecided(verdict, "different"),
-            f"k-induction {verdict}, {seconds} s, see {(dest / 'miter').relative_to(ROOT)}")
+            f"k-induction {verdict}, {seconds} s, see {shown(dest / 'miter')}")
 
 
 def pair_registers(identity, dest, design, top):
@@ -529,12 +591,14 @@ def pair_registers(identity, dest, design, top):
 
 
 def main():
-    global SOURCE_ROOT
+    global SOURCE_ROOT, WORK
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--ids", help="comma-separated ids, default all")
     parser.add_argument("--tree", help="take the RTL from this checkout instead of this one")
     parser.add_argument("--jobs", type=int, default=0, help="ids checked at once, default all")
+    parser.add_argument("--build-dir", default="build")
     args = parser.parse_args()
+    WORK = ROOT / args.build_dir / "muteq" / "run"
     if args.tree:
         SOURCE_ROOT = Path(args.tree).resolve()
     for tool in ("yosys", "sby"):
