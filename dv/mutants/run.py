@@ -153,24 +153,41 @@ def judge(row, sim, probe):
     return "killed", detail
 
 
-def run_all(rows, sim, jobs, probe):
-    results = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, jobs)) as pool:
-        def baseline(test):
-            dest = WORK / "baseline" / f"{test}-{sim}"
-            copy_tree(dest)
-            return run_test(dest, test, sim)[:2]
+def time_limit(test):
+    """The test's time limit in its list, 0 when no list holds it."""
+    for variant in ("mm", "stream"):
+        try:
+            return read_list(ROOT / "dv" / "tests" / f"{variant}.list", test)[0]["timeout"]
+        except ListError:
+            continue
+    return 0
 
-        tests = sorted({row["test"] for row in rows})
-        clean = dict(zip(tests, pool.map(baseline, tests)))
-        runnable = []
+
+def run_all(rows, sim, jobs, probe):
+    """Run each test without a bug and each row, side by side.
+
+    The rows do not wait for the runs without a bug, and a row whose test
+    fails without its bug is set aside afterwards. The tests with the
+    longest time limits start first.
+    """
+    results = {}
+
+    def baseline(test):
+        dest = WORK / "baseline" / f"{test}-{sim}"
+        copy_tree(dest)
+        return run_test(dest, test, sim)[:2]
+
+    tests = sorted({row["test"] for row in rows}, key=lambda test: (-time_limit(test), test))
+    rank = {test: index for index, test in enumerate(tests)}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, jobs)) as pool:
+        clean = {test: pool.submit(baseline, test) for test in tests}
+        judged = {row["id"]: pool.submit(judge, row, sim, probe)
+                  for row in sorted(rows, key=lambda row: rank[row["test"]])}
         for row in rows:
-            passed, detail = clean[row["test"]]
-            if passed:
-                runnable.append(row)
-            else:
-                results[row["id"]] = ("not run", f"{row['test']} fails without the bug ({detail})")
-        for row, outcome in zip(runnable, pool.map(lambda row: judge(row, sim, probe), runnable)):
+            passed, detail = clean[row["test"]].result()
+            outcome = judged[row["id"]].result()
+            if not passed:
+                outcome = ("not run", f"{row['test']} fails without the bug ({detail})")
             results[row["id"]] = outcome
             print(f"{row['id']} {outcome[0]}", flush=True)
     return results
