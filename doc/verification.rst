@@ -1458,6 +1458,22 @@ mutants`` applies each to a copy of the tree and runs its test there (see
 the notes of the table). A survivor is proved equivalent by ``make
 mutants_equiv`` (see "Mutant equivalence"), or waived with its reason.
 
+A mutant counts as built only when every build whose file list holds the
+mutated file passes slang and elaborates in the simulator that runs its
+test (``make mutant_build VARIANT=... SIM=...`` in the copy). The check
+used to read the mm file list alone, so a mutant in a file of the stream
+build only that broke the simulator's compile would have failed its test
+and counted as a kill. A mutant that does not build fails ``make
+mutants``, and by the table's rule its row then leaves the table
+(``draw.py --retire``). ``make mutants_selftest``, the first step of
+``make mutants``, checks the runner itself:
+
+* a copy of ``jsd_sif_in.sv`` (stream build only) with a syntax fault must
+  come out as "does not build" in the stream build, not as killed by
+  ``unit_sif``, which is what the old check reported for it;
+* the same for ``jsd_dma_rd.sv`` in the mm build;
+* the unchanged copy must build, so that the check can also pass.
+
 ``make mutants_equiv`` proves the survivors of the table. Its figures are
 in "Mutant equivalence".
 
