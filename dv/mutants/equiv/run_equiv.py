@@ -230,14 +230,19 @@ def sby_times(folder):
     log = folder / "logfile.txt"
     lines = log.read_text(errors="replace").splitlines() if log.exists() else []
     lines = [line for line in lines if re.match(r"SBY \d+:\d+:\d+ ", line)]
-    start = [clock(line) for line in lines if "engine_0: starting process" in line]
-    end = [clock(line) for line in lines if "engine_0: finished" in line]
+    start = [clock(line) for line in lines if re.search(r" engine_0(\.\w+)?: starting process", line)]
+    # The first end of each engine process, before any trace is written
+    ends = {}
+    for line in lines:
+        found = re.search(r" (engine_0(\.\w+)?): finished", line)
+        if found:
+            ends.setdefault(found.group(1), clock(line))
     if not lines or not start:
         return "no engine ran"
     model = (start[0] - clock(lines[0])) % 86400
-    if not end:
+    if not ends:
         return f"model {model} s, engine stopped"
-    return f"model {model} s, engine {(end[0] - start[0]) % 86400} s"
+    return f"model {model} s, engine {(max(ends.values()) - start[0]) % 86400} s"
 
 
 def sby_text(**sections):
