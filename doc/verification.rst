@@ -1449,6 +1449,37 @@ assertion were wrong:
 ``unit_csr`` passes in both simulators after the fix, and P4 and P5 show
 that each of the two checks fails on the fault that it guards.
 
+CI run
+------
+
+``.ci/run`` installs what is missing and then starts its seven targets at
+once, each into a log of its own under ``build/ci``. The targets write to
+separate folders, so their order does not matter. Each gets a ``JOBS``
+share of the cores (``nproc``, or ``CI_CORES`` where it is set) in eighths,
+rounded up, and no fewer jobs than its floor:
+
+===================================  ======  =====  ==========================================
+target                               share   floor  why
+===================================  ======  =====  ==========================================
+``make formal``                      3/8     3      the two longest proofs need a core each
+                                                    from the start, and one more runs the rest
+``make coverage``                    3/8     2      many builds and short runs
+``make mutants``                     2/8     2      one job for the longest test, one for the
+                                                    rest
+``make test VARIANT=mm``             2/8     1      many short runs
+``make test VARIANT=stream``         2/8     1      many short runs
+``make lint``                        none    2      the two builds take Verilator several
+                                                    minutes each, so two steps run at once
+``make elab``                        none    1      one step at a time, ends early
+===================================  ======  =====  ==========================================
+
+Make keeps going past a failed step, so the log of ``make formal`` names the
+result of every proof. The run prints a line as each target ends, then the
+last 40 lines of each failed target's log (the test lists excepted), a table
+of every target's result, wall time and jobs, and last the failures and the
+closing line of each test list, the mm list at the very end. Any failed
+target fails the run.
+
 Mutants
 -------
 
@@ -1473,6 +1504,13 @@ mutants``, and by the table's rule its row then leaves the table
   ``unit_sif``, which is what the old check reported for it;
 * the same for ``jsd_dma_rd.sv`` in the mm build;
 * the unchanged copy must build, so that the check can also pass.
+
+With the new check, ``make mutants JOBS=2`` passed on the 1.1 tree: 31
+rows killed and the 7 recorded survivors, in 19.5 minutes at a load of
+about 40, of which M02 on ``top_rob_full_unbounded`` took 612 s after the
+same test had run without the bug. The runner now starts the rows beside
+the runs without a bug, the tests with the longest time limits first, so
+that such a test and its row run at once.
 
 ``make mutants_equiv`` proves the survivors of the table. Its figures are
 in "Mutant equivalence".
