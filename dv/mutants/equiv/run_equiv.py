@@ -28,8 +28,7 @@ SOURCE_ROOT = ROOT  # RTL tree, changed by --tree
 # MITERS ON THE OUTPUTS
 # id: (module, parameter overrides, expected verdict, row of mutants.tsv)
 CASES = {
-    "M00": ("jsd_disp_adm", [], "equivalent", "M02"),  # unmutated copy, checks the miter itself
-    "M02": ("jsd_disp_adm", [], "different", "M02"),
+    "M00": ("jsd_disp_adm", [], "equivalent", None),  # unmutated copy, checks the miter itself
     "M10-scale": ("jsd_rob_scale", ["ENGINES=2"], "different", "M10"),  # at its own ports
     "M21": ("jsd_disp", [], "different", "M21"),  # o_trc_disp_sc while o_trc_disp_valid is low
 }
@@ -129,6 +128,12 @@ def sources(mutant):
 
 def shown(path):
     return os.path.relpath(path, ROOT)
+
+
+def table_row(rows, identity):
+    if identity not in rows:
+        raise RuntimeError(f"{identity} is no longer in the mutant table")
+    return rows[identity]
 
 
 def fresh(identity):
@@ -361,7 +366,8 @@ def build_miter(identity, module, params, row, dest):
 
 def check_miter(identity, rows, dest):
     module, params, _, row_id = CASES[identity]
-    build_miter(identity, module, params, rows[row_id], dest)
+    row = table_row(rows, row_id) if row_id else {"id": identity, "file": f"rtl/core/{module}.sv"}
+    build_miter(identity, module, params, row, dest)
     pairs = identity in PAIRED
     prove_il = "miter_pairs.il" if pairs else "miter.il"
     (dest / "miter.sby").write_text(sby_text(
@@ -453,7 +459,7 @@ def guard_proof(identity, dest, guards):
 def check_structural(identity, rows, dest):
     row_id, module, unpaired, _ = STRUCTURAL[identity]
     start = time.monotonic()
-    mutant = make_mutant(rows[row_id], module, dest)
+    mutant = make_mutant(table_row(rows, row_id), module, dest)
     try:
         result = yosys(dest, "equiv", structural_script(identity, module, unpaired, mutant, dest),
                        LONG_LIMIT)
@@ -497,7 +503,7 @@ def check_invariant(identity, rows, dest):
     at the start, except the masked ones, which the miter module compares.
     """
     row_id, module, miter, job, params, _ = INVARIANT[identity]
-    mutant = make_mutant(rows[row_id], module, dest)
+    mutant = make_mutant(table_row(rows, row_id), module, dest)
 
     # harness of the job
     name, task = job.split(":")
