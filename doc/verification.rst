@@ -1508,7 +1508,8 @@ mutants``, and by the table's rule its row then leaves the table
 With the new check, ``make mutants JOBS=2`` passed on the 1.1 tree: 31
 rows killed and the 7 recorded survivors, in 19.5 minutes at a load of
 about 40, of which M02 on ``top_rob_full_unbounded`` took 612 s after the
-same test had run without the bug. The runner now starts the rows beside
+same test had run without the bug (M02 has since left the table with its
+line). The runner now starts the rows beside
 the runs without a bug, the tests with the longest time limits first, so
 that such a test and its row run at once.
 
