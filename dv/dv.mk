@@ -385,6 +385,12 @@ COV_BUILD_JOBS ?= 2
 COV_TOP_BUILD_JOBS ?= 4
 COV_BUILD_DIR ?= $(abspath $(BUILD_DIR))/coverage/builds
 
+# The coverage report must fail on data that it cannot read in full. This
+# damages copies of one unit test's data, and of the merge, in several ways.
+.PHONY: cov_selftest
+cov_selftest:
+	$(PYTHON) -B dv/cov/test_coverage.py --work $(TEST_DIR) --merge "$(COVERAGE_MERGE)"
+
 # MUTANTS
 # Every survivor fails this rule. The Makefile's mutants target runs the
 # same script with --ci, which accepts the survivors that the table records.

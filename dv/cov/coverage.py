@@ -27,6 +27,7 @@ BUILD_ALLOWANCE = 3600  # seconds added to each test's time-out for a shared bui
 SKIPPED_RULES = {
     "model_*": "transaction-level model only, no simulation",
     "tb_*": "testbench components alone, no RTL",
+    "cov_*": "checks of the coverage scripts, with a coverage build of their own",
     "top_one_engine": "needs a one-engine top-level build, and its scenario runs in the 2-engine build",
 }
 
@@ -83,18 +84,76 @@ def unit_of(path):
 
 
 # COVERAGE DATA
-def read_points(path):
-    lines = path.read_text(errors="replace").splitlines()
-    if not lines or not lines[0].startswith("# SystemC::Coverage"):
-        raise CoverageError(f"{path} is not a coverage file")
-    points = []
+# Each line after the header is C '<fields>' <count>, and each field is
+# \x01 NAME \x02 VALUE. The merge tool drops a line that it cannot parse and
+# takes a truncated one as a point of its own, so every file is read here
+# first, line by line, and any fault fails the run.
+HEADER = b"# SystemC::Coverage-3"
+POINT = re.compile(r"C '((?:\x01[^\x01\x02]+\x02[^\x01\x02]*)+)' (\d+)")
+NEEDED = {"line": ("f", "l", "page"), "branch": ("f", "l", "page"), "covergroup": ("h",)}
+
+
+def fields_of(key):
+    return dict(item.split("\x02", 1) for item in key[1:].split("\x01"))
+
+
+def point_fault(key):
+    items = key[1:].split("\x01")
+    fields = fields_of(key)
+    if len(fields) != len(items):
+        return "a field is given twice"
+    missing = [name for name in NEEDED.get(fields.get("t"), ("t",)) if not fields.get(name)]
+    if missing:
+        return f"point of type '{fields.get('t', '')}' without field {', '.join(missing)}"
+    if "l" in NEEDED.get(fields["t"], ()) and not fields["l"].isdigit():
+        return f"line number '{fields['l']}' is not a number"
+    return None
+
+
+def read_counts(path):
+    """The count of every point of a coverage file, keyed by its fields."""
+    try:
+        data = path.read_bytes()
+    except FileNotFoundError:
+        raise CoverageError(f"{path}: missing") from None
+    if not data:
+        raise CoverageError(f"{path}: empty")
+    lines = data.split(b"\n")
+    if lines[-1]:
+        raise CoverageError(f"{path}:{len(lines)}: cut off, the last line has no end")
+    lines.pop()
+    if lines[0] != HEADER:
+        raise CoverageError(f"{path}:1: not a coverage file of this format")
+    if len(lines) == 1:
+        raise CoverageError(f"{path}: holds no point")
+    counts = {}
     for number, raw in enumerate(lines[1:], 2):
-        match = re.match(r"^C '(.*)' (\d+)$", raw)
-        items = [i.partition("\x02") for i in match.group(1).split("\x01")[1:]] if match else None
-        if items is None or not all(sep for _, sep, _ in items):
-            raise CoverageError(f"{path}:{number}: unreadable line")
-        points.append(({name: value for name, _, value in items}, int(match.group(2))))
-    return points
+        try:
+            match = POINT.fullmatch(raw.decode("utf-8"))
+        except UnicodeDecodeError:
+            match = None
+        fault = point_fault(match.group(1)) if match else "unreadable line"
+        if fault:
+            raise CoverageError(f"{path}:{number}: {fault}")
+        counts[match.group(1)] = counts.get(match.group(1), 0) + int(match.group(2))
+    return counts
+
+
+def merge(paths, total, command, merged):
+    """Merge the files and check the result against their sum, point by point."""
+    merged.unlink(missing_ok=True)
+    if subprocess.call(shlex.split(command) + [str(merged)] + [str(p) for p in paths],
+                       stdout=subprocess.DEVNULL) != 0:
+        raise CoverageError(f"merging the coverage data into {merged} failed")
+    counts = read_counts(merged)
+    differ = sorted(key for key in counts.keys() | total.keys() if counts.get(key) != total.get(key))
+    if differ:
+        first = fields_of(differ[0])
+        raise CoverageError(f"{merged}: the merge differs from the sum of its files in {len(differ)} "
+                            f"point{'s' if len(differ) > 1 else ''}, first "
+                            f"{first.get('f', first.get('h', '?'))}:{first.get('l', '?')} "
+                            f"({counts.get(differ[0])} in place of {total.get(differ[0])})")
+    return [(fields_of(key), count) for key, count in counts.items()]
 
 
 def span_lines(point):
@@ -232,25 +291,29 @@ def run(args, cov_dir):
         status = summary(results)
         passed = {r["name"] for r in results if r["passed"]}
 
-    data = [cov_dir / t["variant"] / "tests" / t["name"] / "coverage.dat"
-            for t in chosen if t["name"] in passed]
-    for path in (path for path in data if not path.exists()):
-        print(f"coverage: {path.parent.name} passed but left no coverage data")
-        status = 1
-    data = [str(path) for path in data if path.exists()]
+    # Every test that passed must have left data that reads in full. A file
+    # that does not is named and left out, and fails the run.
+    data, total = [], {}
+    for t in (t for t in chosen if t["name"] in passed):
+        path = cov_dir / t["variant"] / "tests" / t["name"] / "coverage.dat"
+        try:
+            counts = read_counts(path)
+        except CoverageError as error:
+            print(f"coverage: {t['name']} passed, but its data cannot be used: {error}")
+            status = 1
+            continue
+        data.append(path)
+        for key, count in counts.items():
+            total[key] = total.get(key, 0) + count
     if not data:
         raise CoverageError("no coverage data")
-    merged = cov_dir / f"{tag}.dat"
-    if subprocess.call(shlex.split(args.merge) + [str(merged)] + data, stdout=subprocess.DEVNULL) != 0 \
-            or not merged.exists():
-        raise CoverageError("merging the coverage data failed")
+    points = merge(data, total, args.merge, cov_dir / f"{tag}.dat")
 
     # The measured RTL is every file of the builds run, each point summed
     # over the builds that compile it.
     file_lists = [(ROOT / f"rtl/jsd_{build}.f").read_text() for build in builds]
     listed = [line.strip() for text in file_lists for line in text.splitlines()]
     measured = {line for line in listed if line and not line.startswith(("+", "-", "#", "//"))}
-    points = read_points(merged)
     counts, groups, missed = summarize(points, measured, rules)
     if not counts:
         raise CoverageError("the merged data holds no point of the RTL")
