@@ -5,6 +5,8 @@ import argparse
 import fcntl
 import hashlib
 import os
+import re
+import resource
 import shlex
 import subprocess
 import time
@@ -42,18 +44,38 @@ def source_digest(sources):
     return digest.digest()
 
 
+# A testbench parameter that is also read by plusarg_setting() can be set by a
+# plusarg of its name. Only whole numbers are passed that way.
+SETTING = re.compile(r'\bplusarg_setting\(\s*"(\w+)"')
+WHOLE_NUMBER = re.compile(r"^-?\d+$")
+
+
+def run_time_names(top, sources):
+    """Parameters of the testbench top that a plusarg of the same name sets."""
+    header = re.compile(rf"^\s*module\s+{re.escape(top)}\b", re.MULTILINE)
+    for item in sources:
+        path = Path(item)
+        if path.suffix in (".sv", ".v") and path.is_file():
+            text = path.read_text(errors="replace")
+            if header.search(text):
+                return set(SETTING.findall(text))
+    return set()
+
+
 def build(command, build_dir, top):
     log_path = build_dir / "build.log"
     log_path.write_text(shlex.join(command) + "\n")
-    start = time.monotonic()
+    start, before = time.monotonic(), resource.getrusage(resource.RUSAGE_CHILDREN)
     with open(log_path, "a") as log:
         code = subprocess.call(command, stdout=log, stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL)
     seconds = time.monotonic() - start
+    after = resource.getrusage(resource.RUSAGE_CHILDREN)
+    cpu = after.ru_utime + after.ru_stime - before.ru_utime - before.ru_stime
     if code != 0:
         print(log_path.read_text(errors="replace")[-20000:], end="")
         raise SystemExit(f"cov_run: build of {top} failed ({code}), log {log_path}")
-    (build_dir / "built").write_text(f"{seconds:.0f}\n")
-    print(f"cov_run: built {top} in {seconds:.0f} s", flush=True)
+    (build_dir / "built").write_text(f"{seconds:.0f} {cpu:.0f}\n")
+    print(f"cov_run: built {top} in {seconds:.0f} s, {cpu:.0f} s of CPU", flush=True)
 
 
 def main():
@@ -83,6 +105,12 @@ def main():
     params = dict(parse_param(text) for text in args.param)
     if top_level and "TEST_FILE" in params:
         plusargs.append(f"+test={params.pop('TEST_FILE')}")
+
+    # Parameters that the testbench can take at run time leave the build key,
+    # so that tests which differ only in them share one build.
+    for name in sorted(run_time_names(args.top, sources) & params.keys()):
+        if WHOLE_NUMBER.match(params[name]):
+            plusargs.append(f"+{name}={params.pop(name)}")
     for top, _, assignment in (text.partition(":") for text in args.default_param):
         if top == args.top:
             params.setdefault(*parse_param(assignment))

@@ -9,6 +9,7 @@ import re
 import shlex
 import subprocess
 import sys
+import time
 from collections import defaultdict
 from pathlib import Path
 
@@ -267,6 +268,7 @@ def choose(args):
 
 
 def run(args, cov_dir):
+    started = time.time()
     builds = [name for name, _ in args.build]
     tag = "_".join(builds)
     known_file = ROOT / "dv/cov/known.txt"
@@ -332,11 +334,17 @@ def run(args, cov_dir):
     title = ", ".join(f"{b} top with {engines.get(b, '?')} engines" for b in builds)
     report(counts, groups, missed, rules, title, cov_dir / f"{tag}_report.txt")
 
-    built = {p.parent.name: int(p.read_text().split()[0]) for p in (cov_dir / "builds").glob("*/built")}
+    # Each stamp holds the build's wall time and CPU time in seconds. Builds
+    # of earlier runs that this one reused are not counted.
+    stamps = {p.parent.name: p.read_text().split() for p in (cov_dir / "builds").glob("*/built")
+              if p.stat().st_mtime >= started}
+    built = {name: int(fields[0]) for name, fields in stamps.items()}
+    cpu = sum(int(fields[1]) for fields in stamps.values() if len(fields) > 1)
     tops = [f"{top} {max(s for b, s in built.items() if b.startswith(top + '_'))} s" for top in TOPS
             if any(b.startswith(top + "_") for b in built)]
     if built:
-        print(f"coverage: {len(built)} builds took {sum(built.values())} s together"
+        print(f"coverage: {len(built)} builds of this run took {sum(built.values())} s together "
+              f"({cpu} s of CPU)"
               + (f", the top levels {', '.join(tops)}" if tops else ""))
     return status
 

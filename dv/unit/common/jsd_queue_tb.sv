@@ -8,10 +8,22 @@ module jsd_queue_tb #(
     parameter int POP_PERCENT  = 60
 );
 
+  // RUN-TIME SETTINGS
+  // A plusarg of the same name overrides each parameter below, so that the
+  // coverage runs can share one build among the tests of this testbench.
+  function automatic int plusarg_setting(input string name, input int value);
+    void'($value$plusargs({name, "=%d"}, value));
+    return value;
+  endfunction
+
+  int push_percent = plusarg_setting("PUSH_PERCENT", PUSH_PERCENT);
+  int pop_percent = plusarg_setting("POP_PERCENT", POP_PERCENT);
+  bit streaming = plusarg_setting("PUSH_PERCENT", PUSH_PERCENT) >= 100
+      && plusarg_setting("POP_PERCENT", POP_PERCENT) >= 100;
+
   localparam int CAPACITY = SKID ? 2 : DEPTH;
   localparam int COUNT_WIDTH = $clog2(DEPTH + 1);
   localparam int RESET_CYCLE = CYCLES / 2;
-  localparam bit STREAMING = PUSH_PERCENT >= 100 && POP_PERCENT >= 100;
 
   logic                   clk = 1'b0;
   logic                   rst_n;
@@ -103,10 +115,10 @@ module jsd_queue_tb #(
       valid_before = pop_valid;
 
       if (!push_valid || push_fired) begin
-        push_valid = ($urandom_range(99) < PUSH_PERCENT);
+        push_valid = ($urandom_range(99) < push_percent);
         push_data  = random_data();
       end
-      pop_ready = ($urandom_range(99) < POP_PERCENT);
+      pop_ready = ($urandom_range(99) < pop_percent);
 
       #1;
       if (push_ready !== ready_before) fail("push ready follows the pop side in the same cycle");
@@ -130,7 +142,7 @@ module jsd_queue_tb #(
     if (model.size() != 0) fail($sformatf("%0d entries never came out", model.size()));
 
     // TEST COVERAGE
-    if (STREAMING) begin
+    if (streaming) begin
       if (pushes < CYCLES - 8)
         fail($sformatf("%0d pushes in %0d streaming cycles", pushes, CYCLES));
     end else begin

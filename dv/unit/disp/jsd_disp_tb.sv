@@ -25,6 +25,19 @@ module jsd_disp_tb
     parameter int END_RUN       = 12       // bad jobs after each live job in scenario 6
 );
 
+  // RUN-TIME SETTINGS
+  // A plusarg of the same name overrides each parameter below, so that the
+  // coverage runs can share one build among the tests of this testbench.
+  function automatic int plusarg_setting(input string name, input int value);
+    void'($value$plusargs({name, "=%d"}, value));
+    return value;
+  endfunction
+
+  int scenario = plusarg_setting("SCENARIO", SCENARIO);
+  int ready_percent = plusarg_setting("READY_PERCENT", READY_PERCENT);
+  int contexts_used = plusarg_setting("CONTEXTS_USED", CONTEXTS_USED);
+  int reset_at = plusarg_setting("RESET_AT", RESET_AT);
+
   localparam int ENGINES = NUM_ENGINES;
   localparam int CONTEXTS = ENGINES * NUM_CTX;
 
@@ -267,7 +280,7 @@ module jsd_disp_tb
       sent_of_job = v.vr.eoj ? 0 : sent_of_job + 1;
       @(negedge clk);
       vrec_valid = 1'b0;
-      if (SCENARIO == 0 && !chance(READY_PERCENT)) @(negedge clk);
+      if (scenario == 0 && !chance(ready_percent)) @(negedge clk);
     end
     source_done = 1'b1;
   endtask
@@ -279,8 +292,8 @@ module jsd_disp_tb
     vec_c v;
     forever begin
       @(negedge clk);
-      rreq_ready   = chance(READY_PERCENT);
-      jobend_ready = chance(READY_PERCENT);
+      rreq_ready   = chance(ready_percent);
+      jobend_ready = chance(ready_percent);
       #1;
       if (rreq_valid && rreq_ready) begin
         while (rreq_q.size() != 0 && rreq_q[0].vr.eoj) begin
@@ -393,7 +406,7 @@ module jsd_disp_tb
             end
           end
           alloc_tag   <= ROB_W'(next_tag);
-          alloc_ready <= (rob_q.size() < ROB_DEPTH - 1) && chance(READY_PERCENT);
+          alloc_ready <= (rob_q.size() < ROB_DEPTH - 1) && chance(ready_percent);
         end
       end
 
@@ -430,7 +443,7 @@ module jsd_disp_tb
   int held_late = 0;  // vectors late with a held cycle in their window
 
   function automatic bit held(int c);
-    return (SCENARIO == 5 || SCENARIO == 6) && c >= HOLD_START && c < HOLD_START + HOLD_PERIOD * HOLD_COUNT
+    return (scenario == 5 || scenario == 6) && c >= HOLD_START && c < HOLD_START + HOLD_PERIOD * HOLD_COUNT
         && (c - HOLD_START) % HOLD_PERIOD < HOLD_LENGTH;
   endfunction
 
@@ -647,7 +660,7 @@ module jsd_disp_tb
               if (load.last) begin
                 ctx_state[c] = CTX_SEARCH;
                 if (ctx_vec[c].vr.vp.unbounded) ctx_done_at[c] = cyc + $urandom_range(20, 600);
-                else if (SCENARIO == 0)
+                else if (scenario == 0)
                   ctx_done_at[c] = cyc + $urandom_range(
                       4 * ctx_vec[c].vr.vp.nt, 4 * ctx_vec[c].vr.vp.budget
                   ) + ENGINE_EXTRA - ctx_beat[c];
@@ -666,7 +679,7 @@ module jsd_disp_tb
             end
             if (ctx_state[c] == CTX_IDLE && !ctx_req[c]) begin
               // idle contexts come up staggered after reset in the random case
-              if (c < CONTEXTS_USED && (SCENARIO != 0 || chance(50))) ctx_req[c] <= 1'b1;
+              if (c < contexts_used && (scenario != 0 || chance(50))) ctx_req[c] <= 1'b1;
             end
           end
           if (dut.head_waiting && dut.ctx_eligible_r != '0 && !dut.admit) stall_cycles++;
@@ -675,7 +688,7 @@ module jsd_disp_tb
 
   // SEQUENCE
   task automatic make_jobs(int first_job);
-    case (SCENARIO)
+    case (scenario)
       1: begin
         add_job(first_job, 8, 6, 1'b0, 1'b0, 128, 100, 1, 1'b0);
       end
@@ -740,9 +753,9 @@ module jsd_disp_tb
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     run_stubs();
-    repeat (RESET_AT) @(negedge clk);
+    repeat (reset_at) @(negedge clk);
     disable fork;
-    $display("reset after %0d cycles with %0d vectors sent and %0d released", RESET_AT,
+    $display("reset after %0d cycles with %0d vectors sent and %0d released", reset_at,
              vectors_total, released);
     vrec_valid = 1'b0;
     rreq_ready = 1'b0;
@@ -775,9 +788,9 @@ module jsd_disp_tb
   initial begin
     int cycles;
     longint busy_end;
-    if (RESET_AT != 0) reset_mid_traffic();
+    if (reset_at != 0) reset_mid_traffic();
     else repeat (4) @(negedge clk);
-    make_jobs(RESET_AT != 0 ? JOBS : 0);
+    make_jobs(reset_at != 0 ? JOBS : 0);
     // the source may start a transfer in the first cycle out of reset
     rst_n = 1'b1;
     run_stubs();
@@ -786,17 +799,17 @@ module jsd_disp_tb
     while (!(source_done && released == vectors_total && rob_q.size() == 0) && cycles < MAX_CYCLES) begin
       @(negedge clk);
       cycles++;
-      if (SCENARIO == 2 && cycles == 1000) begin
+      if (scenario == 2 && cycles == 1000) begin
         busy_window  = busy_sum;
         window_start = cyc;
       end
-      if (SCENARIO == 2 && cycles > 1000 && !source_done) begin
+      if (scenario == 2 && cycles > 1000 && !source_done) begin
         window_cycles = cyc - window_start;
         busy_end = busy_sum;
       end
     end
     if (cycles >= MAX_CYCLES) fail("watchdog: the vectors did not all leave");
-    if (SCENARIO == 2) begin
+    if (scenario == 2) begin
       // from cycle 1000 until the last vector has entered
       automatic real util = real'(busy_end - busy_window) / real'(CONTEXTS) / real'(window_cycles);
       $display("utilization of the contexts %0.3f over %0d cycles, admission stalls %0d", util,
@@ -808,17 +821,17 @@ module jsd_disp_tb
         "vectors %0d granted %0d killed %0d beats %0d bounded %0d worst margin %0d stalls %0d cycles %0d",
         vectors_total, live_granted, killed_seen, beats_checked, bounded_checked,
         max_latency_margin, stall_cycles, cycles);
-    if (SCENARIO == 1 && grant_cycles.size() >= 48) begin
+    if (scenario == 1 && grant_cycles.size() >= 48) begin
       $display("grants after the first: 8th at %0d, 48th at %0d, last at %0d cycles",
                grant_cycles[7] - grant_cycles[0], grant_cycles[47] - grant_cycles[0],
                grant_cycles[$] - grant_cycles[0]);
     end
-    if (SCENARIO == 5 || SCENARIO == 6) begin
+    if (scenario == 5 || scenario == 6) begin
       $display("%0d vectors late with a held cycle in their window", held_late);
       if (bounded_checked < 100) fail("fewer than 100 vectors checked outside the held stretches");
       if (held_late == 0) fail("no vector was held up by the stretches");
     end
-    if (SCENARIO == 6) begin
+    if (scenario == 6) begin
       $display("%0d vectors checked behind a run of %0d end markers, worst margin %0d", run_checked,
                END_RUN, run_margin);
       if (run_checked < 5) fail("fewer than 5 vectors checked behind a run of end markers");

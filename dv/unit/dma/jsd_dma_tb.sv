@@ -13,6 +13,22 @@ module jsd_dma_tb
     parameter int MAX_CYCLES = 400000
 );
 
+  // RUN-TIME SETTINGS
+  // A plusarg of the same name overrides each parameter below, so that the
+  // coverage runs can share one build among the tests of this testbench.
+  function automatic int plusarg_setting(input string name, input int value);
+    void'($value$plusargs({name, "=%d"}, value));
+    return value;
+  endfunction
+
+  int mode = plusarg_setting("MODE", MODE);
+  int ready_percent = plusarg_setting("READY_PERCENT", READY_PERCENT);
+  int err_y = plusarg_setting("ERR_Y", ERR_Y);
+  int lat_min = plusarg_setting("LAT_MIN", LAT_MIN);
+  int lat_max = plusarg_setting("LAT_MAX", LAT_MAX);
+  int store_slots = plusarg_setting("SLOTS", SLOTS);
+  bit free_after_y = plusarg_setting("FREE_AFTER_Y", int'(FREE_AFTER_Y)) != 0;
+
   logic clk = 1'b0;
   logic rst_n = 1'b0;
 
@@ -350,7 +366,7 @@ module jsd_dma_tb
   int     id_beats              [2] = '{0, 0};
 
   always @(negedge clk) begin
-    arready <= rst_n && chance(READY_PERCENT);
+    arready <= rst_n && chance(ready_percent);
   end
 
   always @(posedge clk) begin
@@ -359,7 +375,7 @@ module jsd_dma_tb
       b.id    = arid;
       b.addr  = araddr;
       b.beats = arlen + 1;
-      b.due   = cycle + $urandom_range(LAT_MAX, LAT_MIN);
+      b.due   = cycle + $urandom_range(lat_max, lat_min);
       check(arsize == 3'd4 && arburst == 2'd1 && arcache == 4'b0011 && arprot == 3'd0,
             "AR attributes");
       check((araddr & 40'hF) == 0, "AR alignment");
@@ -403,7 +419,7 @@ module jsd_dma_tb
       for (int id = 0; id < 2; id++) begin
         if (head[id] >= 0 && cycle >= read_q[head[id]].due && (pick < 0 || chance(50))) pick = id;
       end
-      if (pick >= 0 && chance(MODE == 3 || MODE == 8 ? 100 : 90)) begin
+      if (pick >= 0 && chance(mode == 3 || mode == 8 ? 100 : 90)) begin
         automatic burst_t b = read_q[head[pick]];
         automatic longint a = b.addr + 16 * r_beat[pick];
         logic [127:0] d;
@@ -471,8 +487,8 @@ module jsd_dma_tb
   int writes_outstanding = 0;
 
   always @(negedge clk) begin
-    awready <= rst_n && chance(READY_PERCENT);
-    wready  <= rst_n && chance(READY_PERCENT);
+    awready <= rst_n && chance(ready_percent);
+    wready  <= rst_n && chance(ready_percent);
   end
 
   always @(posedge clk) begin
@@ -543,7 +559,7 @@ module jsd_dma_tb
     if (!bvalid || b_taken) begin
       b_taken = 0;
       bvalid <= 1'b0;
-      if (b_due_q.size() != 0 && cycle >= b_due_q[0] && chance(READY_PERCENT)) begin
+      if (b_due_q.size() != 0 && cycle >= b_due_q[0] && chance(ready_percent)) begin
         bvalid <= 1'b1;
         bresp  <= b_err_q[0] ? 2'b10 : 2'b00;
       end
@@ -560,10 +576,10 @@ module jsd_dma_tb
       void'(free_due.pop_front());
       slots_used--;
     end
-    alloc_ready <= rst_n && slots_used < SLOTS && chance(READY_PERCENT);
+    alloc_ready <= rst_n && slots_used < store_slots && chance(ready_percent);
     alloc_slot  <= SLOT_W'(next_slot);
-    hbeat_ready <= rst_n && chance(READY_PERCENT);
-    yrec_ready  <= rst_n && chance(READY_PERCENT);
+    hbeat_ready <= rst_n && chance(ready_percent);
+    yrec_ready  <= rst_n && chance(ready_percent);
   end
 
   always @(posedge clk) begin
@@ -622,7 +638,7 @@ module jsd_dma_tb
         if (hbeat.last) begin
           h_groups_sent[jb]++;
           h_beat_in_group[jb] = 0;
-          if (!FREE_AFTER_Y) free_due.push_back(cycle + $urandom_range(60, 5));
+          if (!free_after_y) free_due.push_back(cycle + $urandom_range(60, 5));
         end else begin
           h_beat_in_group[jb]++;
         end
@@ -668,7 +684,7 @@ module jsd_dma_tb
           check(yrec.sigma2inv == (j.per_sc ? mem_word(rec + 4 * j.nr) & 32'hFFFF : 32'h4321),
                 $sformatf("job %0d sc %0d sigma2inv", jb, v));
         end
-        if (FREE_AFTER_Y && yrec.group_last) free_due.push_back(cycle + $urandom_range(60, 5));
+        if (free_after_y && yrec.group_last) free_due.push_back(cycle + $urandom_range(60, 5));
         y_next_sc[jb]++;
       end
     end
@@ -685,7 +701,7 @@ module jsd_dma_tb
           for (int first = 0; first < j.rec_bytes; first += 16) begin
             int n = j.rec_bytes - first < 16 ? j.rec_bytes - first : 16;
             @(negedge clk);
-            while (!chance(READY_PERCENT)) @(negedge clk);
+            while (!chance(ready_percent)) @(negedge clk);
             chunk_valid    = 1'b1;
             chunk          = '0;
             chunk.job      = JOB_W'(j.job);
@@ -770,7 +786,7 @@ module jsd_dma_tb
     @(negedge clk);
     rst_n = 1'b1;
 
-    if (MODE == 5) begin
+    if (mode == 5) begin
       // Traffic is cut by a reset of the block and the memory together.
       add_job(4, 4, 16, 0, 0, 64, 4, 40'h00_8000_0000, 40'h00_8010_0000, 40'h00_8020_0000);
       add_job(3, 3, 64, 0, 1, 37, 5, 40'h00_8000_0FD0, 40'h00_8011_0FE0, 40'h00_8021_0FF0);
@@ -805,7 +821,7 @@ module jsd_dma_tb
       rst_n = 1'b1;
     end
 
-    if (MODE == 9) begin
+    if (mode == 9) begin
       // An H-heavy job killed with 16 read bursts in flight, the newest one
       // H, so that its H reads end last. Then a reset of the block alone
       // once it has retired. The memory keeps its queues.
@@ -835,7 +851,7 @@ module jsd_dma_tb
       rst_n = 1'b1;
     end
 
-    case (MODE)
+    case (mode)
       6, 7: begin
         // Random shapes, with regions placed a few beats before a 4 KB line.
         for (int k = 0; k < 16; k++) begin
@@ -882,33 +898,33 @@ module jsd_dma_tb
       end
     endcase
 
-    if (MODE == 1) begin
+    if (mode == 1) begin
       // SLVERR on the second matrix read of job 1
       err_lo = jobs[1].h_addr + 16;
       err_hi = jobs[1].h_addr + 32;
-    end else if (MODE == 7) begin
+    end else if (mode == 7) begin
       // SLVERR inside the y region of job 5, and kills of random jobs below
       err_lo = jobs[5].y_addr + 32;
       err_hi = jobs[5].y_addr + 48;
-    end else if (MODE == 4) begin
+    end else if (mode == 4) begin
       err_lo = jobs[0].o_addr + 256;
       err_hi = jobs[0].o_addr + 257;
-    end else if (MODE == 13) begin
+    end else if (mode == 13) begin
       // SLVERR on the last burst of the last job, answered long after its data
       err_lo      = jobs[1].o_addr + out_bytes(jobs[1]) - 1;
       err_hi      = err_lo + 1;
       err_overlap = 1;
       err_b_hold  = 400;
-    end else if (MODE == 11) begin
+    end else if (mode == 11) begin
       // SLVERR on the last beat of job 0's last burst
-      err_lo = (ERR_Y ? jobs[0].y_addr : jobs[0].h_addr) + 63 * 16;
+      err_lo = (err_y ? jobs[0].y_addr : jobs[0].h_addr) + 63 * 16;
       err_hi = err_lo + 16;
     end
 
     fork
       run_launches();
       run_chunks();
-      if (MODE == 7) begin
+      if (mode == 7) begin
         repeat (3) begin
           automatic int victim;
           repeat ($urandom_range(400, 50)) @(posedge clk);
@@ -920,13 +936,13 @@ module jsd_dma_tb
           end
         end
       end
-      if (MODE == 2) begin
+      if (mode == 2) begin
         while (h_groups_sent[1] < 2) @(posedge clk);
         @(negedge clk);
         dead[1]   = 1'b1;
         killed[1] = 1'b1;
       end
-      if (MODE == 10) begin
+      if (mode == 10) begin
         // Kill job 0 while y is parked ahead of its H
         while (!(u_dut.u_rbuf.stored_r[1] >= jsd_dma_pkg::LAND_PARK
             && u_dut.u_rbuf.held_r[1] >= jsd_dma_pkg::LAND_RESERVE) && cycle < MAX_CYCLES)
@@ -946,31 +962,31 @@ module jsd_dma_tb
     check(u_dut.u_rbuf.free_r == '1, $sformatf(
           "landing blocks not free at the end: mask 0x%06h", u_dut.u_rbuf.free_r));
 
-    if (MODE == 1) begin
+    if (mode == 1) begin
       check(r_errors > 0, "no read error was injected");
       check(dead.exists(1) && dead.size() == 1, "exactly job 1 is reported");
     end
-    if (MODE == 4) check(dead.exists(0) && dead.size() == 1, "write error reported for job 0");
-    if (MODE == 10) check(dead.exists(0) && dead.size() == 1, "exactly job 0 is killed");
-    if (MODE == 13) begin
+    if (mode == 4) check(dead.exists(0) && dead.size() == 1, "write error reported for job 0");
+    if (mode == 10) check(dead.exists(0) && dead.size() == 1, "exactly job 0 is killed");
+    if (mode == 13) begin
       check(w_err_seen.exists(1) && w_err_seen.size() == 1, "no write error was injected on job 1");
       check(w_err_gap >= err_b_hold, $sformatf(
             "error response %0d cycles after the last beat", w_err_gap));
       check(dead.exists(1) && dead.size() == 1, "exactly job 1 is reported");
     end
-    if (MODE == 11) begin
+    if (mode == 11) begin
       check(r_errors > 0, "no read error was injected");
       check(err_next_in_flight, "job 1 had no read burst in flight at the error");
       check(dead.exists(0) && dead.size() == 1, "exactly job 0 is reported");
     end
-    if (MODE == 12) begin
+    if (mode == 12) begin
       rate_x1000 = 1000 * id_beats[1] / (y_last_beat - y_first_beat);
       $display("y beats %0d in %0d cycles, %0d.%03d beats per cycle, at most %0d bursts in flight",
                id_beats[1], y_last_beat - y_first_beat, rate_x1000 / 1000, rate_x1000 % 1000,
                id_out_max[1]);
       check(rate_x1000 >= 800, "y read rate below 0.8 beat per cycle");
     end
-    if (MODE == 3 || MODE == 8) begin
+    if (mode == 3 || mode == 8) begin
       rate_x1000 = 1000 * read_beats / (last_r - first_ar);
       $display("read beats %0d in %0d cycles, %0d.%03d beats per cycle", read_beats,
                last_r - first_ar, rate_x1000 / 1000, rate_x1000 % 1000);
@@ -978,14 +994,14 @@ module jsd_dma_tb
       $display("%0d of %0d read bursts have 16 beats", full_bursts, bursts);
       check(full_bursts * 10 >= bursts * 9, "fewer than 90% of the read bursts are full");
     end
-    if (MODE == 3 || MODE == 8 || MODE == 12) begin
+    if (mode == 3 || mode == 8 || mode == 12) begin
       for (int id = 0; id < 2; id++) begin
         automatic longint avg_x10 = 10 * id_out_sum[id] / (last_r - first_ar);
         $display("%s reads: %0d beats, at most %0d bursts in flight, %0d.%0d on average",
                  id == 0 ? "H" : "y", id_beats[id], id_out_max[id], avg_x10 / 10, avg_x10 % 10);
       end
     end
-    if (MODE == 8) begin
+    if (mode == 8) begin
       // Cover point of the landing buffer: the H stream alone fills every
       // outstanding burst once y has run ahead.
       check(id_out_max[0] >= 16, "the H stream never had 16 bursts in flight");

@@ -10,6 +10,19 @@ module jsd_hbuf_tb
     parameter int RESET_AT      = 0        // cycle of a reset in mid-traffic, 0 for none
 );
 
+  // RUN-TIME SETTINGS
+  // A plusarg of the same name overrides each parameter below, so that the
+  // coverage runs can share one build among the tests of this testbench.
+  function automatic int plusarg_setting(input string name, input int value);
+    void'($value$plusargs({name, "=%d"}, value));
+    return value;
+  endfunction
+
+  int kill_percent = plusarg_setting("KILL_PERCENT", KILL_PERCENT);
+  int ready_percent = plusarg_setting("READY_PERCENT", READY_PERCENT);
+  int qr_latency = plusarg_setting("QR_LATENCY", QR_LATENCY);
+  int reset_at = plusarg_setting("RESET_AT", RESET_AT);
+
   logic clk;
   logic rst_n = 1'b0;
 
@@ -148,7 +161,7 @@ module jsd_hbuf_tb
 
   // MOVER STUB
   task automatic send_beat(jsd_hbeat_t beat);
-    gap(READY_PERCENT);
+    gap(ready_percent);
     hbeat_valid = 1'b1;
     hbeat = beat;
     #1;
@@ -170,7 +183,7 @@ module jsd_hbuf_tb
     @(negedge clk);
     for (int job = job_base; job < job_base + JOBS; job++) begin
       groups  = $urandom_range(1, 6);
-      kill_at = chance(KILL_PERCENT) ? $urandom_range(0, groups * 4) : -1;
+      kill_at = chance(kill_percent) ? $urandom_range(0, groups * 4) : -1;
       sent    = 0;
       for (int gi = 0; gi < groups && !killed[job]; gi++) begin
         g = new();
@@ -178,7 +191,7 @@ module jsd_hbuf_tb
         g.nt = $urandom_range(1, NT_MAX);
         g.nr = $urandom_range(g.nt, NR_MAX);
         g.nvec = $urandom_range(1, 6);
-        gap(READY_PERCENT);
+        gap(ready_percent);
         alloc_valid = 1'b1;
         alloc = '{job: JOB_W'(job), nt: NT_W'(g.nt), nr: NT_W'(g.nr), nvec: REUSE_W'(g.nvec)};
         #1;
@@ -235,7 +248,7 @@ module jsd_hbuf_tb
     beat_index = 0;
     forever begin
       @(negedge clk);
-      qin_ready = chance(READY_PERCENT);
+      qin_ready = chance(ready_percent);
       #1;
       if (qin_valid && qin_ready) begin
         if (qr_expect.size() == 0) begin
@@ -302,7 +315,7 @@ module jsd_hbuf_tb
     forever begin
       @(negedge clk);
       if (qr_pipe.size() == 0) continue;
-      repeat ($urandom_range(0, QR_LATENCY)) @(negedge clk);
+      repeat ($urandom_range(0, qr_latency)) @(negedge clk);
       g = qr_pipe.pop_front();
       qout = '0;
       qout.job = JOB_W'(g.job);
@@ -342,7 +355,7 @@ module jsd_hbuf_tb
         continue;
       end
       if (!killed[g.job]) begin
-        gap(READY_PERCENT);
+        gap(ready_percent);
         qhreq_valid = 1'b1;
         qhreq_slot  = SLOT_W'(g.slot);
         #1;
@@ -353,7 +366,7 @@ module jsd_hbuf_tb
         @(negedge clk);
         qhreq_valid = 1'b0;
         forever begin
-          qhrsp_ready = chance(READY_PERCENT);
+          qhrsp_ready = chance(ready_percent);
           #1;
           if (qhrsp_valid && qhrsp_ready) break;
           @(negedge clk);
@@ -388,7 +401,7 @@ module jsd_hbuf_tb
       if (vectors.size() == 0) continue;
       g    = vectors.pop_front();
       drop = vector_killed.pop_front() || killed[g.job];
-      gap(READY_PERCENT);
+      gap(ready_percent);
       if (g.eoj) begin
         jobend_valid = 1'b1;
         jobend_job   = JOB_W'(g.job);
@@ -433,7 +446,7 @@ module jsd_hbuf_tb
     group_c g;
     forever begin
       @(negedge clk);
-      rrsp_ready = chance(READY_PERCENT);
+      rrsp_ready = chance(ready_percent);
       #1;
       if (rrsp_valid && rrsp_ready) begin
         if (r_expect.size() == 0) begin
@@ -485,7 +498,7 @@ module jsd_hbuf_tb
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     run_stubs();
-    repeat (RESET_AT) @(negedge clk);
+    repeat (reset_at) @(negedge clk);
     disable fork;
     alloc_valid = 1'b0;
     hbeat_valid = 1'b0;
@@ -504,7 +517,7 @@ module jsd_hbuf_tb
     vector_killed.delete();
     r_expect.delete();
     singular_expect.delete();
-    $display("reset after %0d cycles, %0d matrices and %0d R reads checked", RESET_AT,
+    $display("reset after %0d cycles, %0d matrices and %0d R reads checked", reset_at,
              matrices_checked, r_checked);
     rst_n = 1'b0;
     repeat (3) begin
@@ -518,7 +531,7 @@ module jsd_hbuf_tb
 
   initial begin
     int cycles;
-    if (RESET_AT != 0) reset_mid_traffic();
+    if (reset_at != 0) reset_mid_traffic();
     else repeat (4) @(negedge clk);
     // the stubs may start a transfer in the first cycle out of reset
     rst_n = 1'b1;

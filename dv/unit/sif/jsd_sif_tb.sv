@@ -18,7 +18,19 @@ module jsd_sif_tb
   localparam int MODE_RATE = 3;
   localparam int MODE_RESET = 4;
 
-  localparam bit FULL_RATE = MODE == MODE_RATE;
+  // RUN-TIME SETTINGS
+  // A plusarg of the same name overrides each parameter below, so that the
+  // coverage runs can share one build among the tests of this testbench.
+  function automatic int plusarg_setting(input string name, input int value);
+    void'($value$plusargs({name, "=%d"}, value));
+    return value;
+  endfunction
+
+  int mode = plusarg_setting("MODE", MODE);
+  int ready_percent = plusarg_setting("READY_PERCENT", READY_PERCENT);
+  int valid_percent = plusarg_setting("VALID_PERCENT", VALID_PERCENT);
+  int slots = plusarg_setting("SLOTS", SLOTS);
+  bit full_rate = plusarg_setting("MODE", MODE) == MODE_RATE;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -344,7 +356,7 @@ module jsd_sif_tb
     src_q.delete();
     input_beats.delete();
     for (int n = 0; n < count; n++) begin
-      case (MODE)
+      case (mode)
         MODE_RATE: begin
           if (n == 0) j = fixed_job(4, 4, 2, 1'b0, 1'b0, 256, 4);
           else if (n == 1) j = fixed_job(2, 2, 3, 1'b1, 1'b1, 256, 8);
@@ -405,7 +417,7 @@ module jsd_sif_tb
     foreach (serial_of_ring[e]) serial_of_ring[e] = -1;
     killed_job.delete();
     bus_err_seen.delete();
-    for (int s = 0; s < SLOTS; s++) begin
+    for (int s = 0; s < slots; s++) begin
       slot_job[s] = -1;
       slot_refs[s] = 0;
     end
@@ -442,7 +454,7 @@ module jsd_sif_tb
       if (launch_valid && !launch_ready) begin
         // held
       end else if (launched < jobs.size() && (launched - retired) < RING_DEPTH
-                   && (FULL_RATE || chance(60))) begin
+                   && (full_rate || chance(60))) begin
         job_t j;
         j = jobs[launched];
         launch_valid <= 1'b1;
@@ -549,7 +561,7 @@ module jsd_sif_tb
     end
     if (s_tvalid && !(s_tready && rst_n)) begin
       // held
-    end else if (src_index < src_q.size() && (FULL_RATE || chance(VALID_PERCENT))) begin
+    end else if (src_index < src_q.size() && (full_rate || chance(valid_percent))) begin
       s_tvalid <= 1'b1;
       s_tdata  <= src_q[src_index].data;
       s_tuser  <= src_q[src_index].user;
@@ -564,7 +576,7 @@ module jsd_sif_tb
 
   // STORE STUB, SLOT ALLOCATION
   function automatic int free_slot();
-    for (int s = 0; s < SLOTS; s++) begin
+    for (int s = 0; s < slots; s++) begin
       if (slot_job[s] < 0) return s;
     end
     return -1;
@@ -596,7 +608,7 @@ module jsd_sif_tb
       end
       begin
         automatic int f = free_slot();
-        alloc_ready <= f >= 0 && (FULL_RATE || chance(READY_PERCENT));
+        alloc_ready <= f >= 0 && (full_rate || chance(ready_percent));
         alloc_slot <= f >= 0 ? SLOT_W'(f) : '0;
       end
     end
@@ -604,7 +616,7 @@ module jsd_sif_tb
 
   // The stub grants from its pool only, so a slot freed this cycle waits one.
   function automatic void free_slots_of(input int serial);
-    for (int s = 0; s < SLOTS; s++) begin
+    for (int s = 0; s < slots; s++) begin
       if (slot_job[s] == serial) slot_job[s] = -1;
     end
   endfunction
@@ -653,7 +665,7 @@ module jsd_sif_tb
           end
         end
       end
-      hbeat_ready <= FULL_RATE || chance(READY_PERCENT);
+      hbeat_ready <= full_rate || chance(ready_percent);
     end
   end
 
@@ -707,7 +719,7 @@ module jsd_sif_tb
           if (slot_refs[slot] == 0) slot_job[slot] = -1;
         end
       end
-      yrec_ready <= FULL_RATE || chance(READY_PERCENT);
+      yrec_ready <= full_rate || chance(ready_percent);
     end
   end
 
@@ -715,7 +727,7 @@ module jsd_sif_tb
   // Records follow their y records in the other modes. In the rate mode they
   // are sent at once, so that the egress alone sets the pace.
   function automatic bit record_ready(input int s, input int sc);
-    if (FULL_RATE) return !jobs[s].bad && sc < jobs[s].nsc && s < launched;
+    if (full_rate) return !jobs[s].bad && sc < jobs[s].nsc && s < launched;
     return y_next_sc.exists(s) && y_next_sc[s] > sc;
   endfunction
 
@@ -739,7 +751,7 @@ module jsd_sif_tb
       end
       valid = 1'b1;
     end else if (y_eoj_seen.exists(s) && (rob_sc >= jobs[s].nsc || !record_ready(s, rob_sc))
-                 && (!FULL_RATE || rob_sc >= jobs[s].nsc || j.bad)) begin
+                 && (!full_rate || rob_sc >= jobs[s].nsc || j.bad)) begin
       c.eoj = 1'b1;
       c.killed = killed_job.exists(s);
       c.bad = j.bad;
@@ -777,7 +789,7 @@ module jsd_sif_tb
           rob_sc++;
           c = next_chunk(valid);
         end
-        if (valid && (FULL_RATE || chance(VALID_PERCENT))) begin
+        if (valid && (full_rate || chance(valid_percent))) begin
           chunk_valid <= 1'b1;
           chunk <= c;
         end else begin
@@ -846,7 +858,7 @@ module jsd_sif_tb
           end
         end
       end
-      m_tready <= FULL_RATE || chance(READY_PERCENT);
+      m_tready <= full_rate || chance(ready_percent);
     end
   end
 
@@ -911,12 +923,12 @@ module jsd_sif_tb
   initial begin
     // Reset alone, with traffic offered on both sides
     phase = 0;
-    start_phase(MODE == MODE_RATE ? 3 : JOBS);
+    start_phase(mode == MODE_RATE ? 3 : JOBS);
     rst_n = 1'b0;
-    repeat (MODE == MODE_RESET ? 30 : 5) @(posedge clk);
+    repeat (mode == MODE_RESET ? 30 : 5) @(posedge clk);
     rst_n <= 1'b1;
 
-    if (MODE == MODE_RESET) begin
+    if (mode == MODE_RESET) begin
       // Reset in mid-traffic on both streams
       while (!(src_index > src_q.size() / 3 && out_bytes_seen.size() > 2)) begin
         @(posedge clk);
@@ -949,18 +961,18 @@ module jsd_sif_tb
     wait_done(MAX_CYCLES);
 
     // COVER
-    if (MODE == MODE_ABORT) begin
+    if (mode == MODE_ABORT) begin
       check(null_closes > 0, "no killed packet was closed by an empty beat");
       check(killed_silent > 0, "no killed job went without output");
     end
-    if (MODE == MODE_MALFORMED) begin
+    if (mode == MODE_MALFORMED) begin
       for (int k = 1; k < KIND_COUNT; k++) begin
         automatic int hits = 0;
         foreach (jobs[s]) if (jobs[s].malform == k && bus_err_seen.exists(s)) hits++;
         check(hits > 0, $sformatf("fault kind %0d was never caught", k));
       end
     end
-    if (MODE == MODE_RATE) begin
+    if (mode == MODE_RATE) begin
       automatic int in_rate = 100 * rate_in_beats / (rate_last_in - rate_first_in + 1);
       automatic int out_rate = 100 * rate_out_beats / (rate_last_out - rate_first_out + 1);
       $display("input: %0d beats in %0d cycles (%0d%%)", rate_in_beats,
