@@ -50,6 +50,9 @@ SETTING = re.compile(r'\bplusarg_setting\(\s*"(\w+)"')
 WHOLE_NUMBER = re.compile(r"^-?\d+$")
 
 
+COMMENT_OR_STRING = re.compile(r'//[^\n]*|/\*.*?\*/|"(?:\\.|[^"\\])*"', re.DOTALL)
+
+
 def run_time_names(top, sources):
     """Parameters of the testbench top that a plusarg of the same name sets."""
     header = re.compile(rf"^\s*module\s+{re.escape(top)}\b", re.MULTILINE)
@@ -58,8 +61,22 @@ def run_time_names(top, sources):
         if path.suffix in (".sv", ".v") and path.is_file():
             text = path.read_text(errors="replace")
             if header.search(text):
-                return set(SETTING.findall(text))
+                return {name for name in set(SETTING.findall(text)) if read_only_once(name, text, top)}
     return set()
+
+
+# A parameter that the code also reads directly would keep its default when
+# the plusarg sets another value, so it stays a build parameter. Its name may
+# appear in its declaration and once in each plusarg_setting() call.
+def read_only_once(name, text, top):
+    code = COMMENT_OR_STRING.sub(" ", text)
+    uses = len(re.findall(rf"\b{name}\b", code))
+    declared = len(re.findall(rf"\bparameter\b[^,;)=]*\b{name}\s*=", code))
+    calls = len(re.findall(rf'\bplusarg_setting\(\s*"{name}"', text))
+    if uses > declared + calls:
+        print(f"cov_run: {top} reads {name} directly as well, so it stays a build parameter", flush=True)
+        return False
+    return True
 
 
 def build(command, build_dir, top):
