@@ -40,6 +40,7 @@ module jsd_disp_tb
   int ready_percent = plusarg_setting("READY_PERCENT", READY_PERCENT);
   int contexts_used = plusarg_setting("CONTEXTS_USED", CONTEXTS_USED);
   int reset_at = plusarg_setting("RESET_AT", RESET_AT);
+  int end_run = plusarg_setting("END_RUN", END_RUN);
 
   localparam int ENGINES = NUM_ENGINES;
   localparam int CONTEXTS = ENGINES * NUM_CTX;
@@ -762,11 +763,11 @@ module jsd_disp_tb
       6: begin
         // ring indices wrap, as they do in the block
         for (int k = 0; k < 20; k++) begin
-          automatic int job = (first_job + k * (END_RUN + 1)) % RING_DEPTH;
+          automatic int job = (first_job + k * (end_run + 1)) % RING_DEPTH;
           automatic int first = source_q.size();
           add_job(job, 8, 6, 1'b0, 1'b0, 8, 13 + 3 * (k % 4), 16, 1'b0);
           if (k != 0) source_q[first].after_run = 1'b1;
-          for (int b = 1; b <= END_RUN; b++) begin
+          for (int b = 1; b <= end_run; b++) begin
             add_job((job + b) % RING_DEPTH, 8, 6, 1'b0, 1'b0, 8, 1, 1, 1'b1);
           end
         end
@@ -774,17 +775,17 @@ module jsd_disp_tb
       7: begin
         // a live job at budget 8, a run of bad jobs and a 1x1 vector at budget 1
         for (int k = 0; k < 3; k++) begin
-          automatic int job = (first_job + k * (END_RUN + 2)) % RING_DEPTH;
+          automatic int job = (first_job + k * (end_run + 2)) % RING_DEPTH;
           automatic int first;
           add_job(job, 8, 6, 1'b0, 1'b0, 8, 16, 16, 1'b0);
           // The hold starts with the last vector's chunks still to come, so
           // that the data mover's queue holds data chunks of two vectors.
           source_q[$-2].hold_from = 1'b1;
-          for (int b = 1; b <= END_RUN; b++) begin
+          for (int b = 1; b <= end_run; b++) begin
             add_job((job + b) % RING_DEPTH, 8, 6, 1'b0, 1'b0, 8, 1, 1, 1'b1);
           end
           first = source_q.size();
-          add_job((job + END_RUN + 1) % RING_DEPTH, 1, 6, 1'b0, 1'b0, 1, 4, 1, 1'b0);
+          add_job((job + end_run + 1) % RING_DEPTH, 1, 6, 1'b0, 1'b0, 1, 4, 1, 1'b0);
           source_q[first].after_run  = 1'b1;
           source_q[first].hold_until = 1'b1;
         end
@@ -895,14 +896,14 @@ module jsd_disp_tb
     end
     if (scenario == 6) begin
       $display("%0d vectors checked behind a run of %0d end markers, worst margin %0d", run_checked,
-               END_RUN, run_margin);
+               end_run, run_margin);
       if (run_checked < 5) fail("fewer than 5 vectors checked behind a run of end markers");
     end
     if (scenario == 7) begin
       $display("%0d holds, at least %0d end markers waiting at the end of each", holds_done,
                run_waiting_min);
       $display("%0d vectors checked behind a run of %0d end markers, worst margin %0d", run_checked,
-               END_RUN, run_margin);
+               end_run, run_margin);
       if (holds_done != 3) fail("the output hold did not end behind every run");
       if (run_waiting_min < 25) fail("fewer than 25 end markers waited when a hold ended");
       if (run_checked != 3) fail("a vector behind a run had a held cycle in its window");
