@@ -28,6 +28,20 @@ module jsd_disp_tb
     parameter int END_RUN       = 12       // bad jobs after each live job in scenario 6
 );
 
+  // RUN-TIME SETTINGS
+  // A plusarg of the same name overrides each parameter below, so that the
+  // coverage runs can share one build among the tests of this testbench.
+  function automatic int plusarg_setting(input string name, input int value);
+    void'($value$plusargs({name, "=%d"}, value));
+    return value;
+  endfunction
+
+  int scenario = plusarg_setting("SCENARIO", SCENARIO);
+  int ready_percent = plusarg_setting("READY_PERCENT", READY_PERCENT);
+  int contexts_used = plusarg_setting("CONTEXTS_USED", CONTEXTS_USED);
+  int reset_at = plusarg_setting("RESET_AT", RESET_AT);
+  int end_run = plusarg_setting("END_RUN", END_RUN);
+
   localparam int ENGINES = NUM_ENGINES;
   localparam int CONTEXTS = ENGINES * NUM_CTX;
 
@@ -274,7 +288,7 @@ module jsd_disp_tb
       sent_of_job = v.vr.eoj ? 0 : sent_of_job + 1;
       @(negedge clk);
       vrec_valid = 1'b0;
-      if (SCENARIO == 0 && !chance(READY_PERCENT)) @(negedge clk);
+      if (scenario == 0 && !chance(ready_percent)) @(negedge clk);
     end
     source_done = 1'b1;
   endtask
@@ -286,8 +300,8 @@ module jsd_disp_tb
     vec_c v;
     forever begin
       @(negedge clk);
-      rreq_ready   = chance(READY_PERCENT);
-      jobend_ready = chance(READY_PERCENT);
+      rreq_ready   = chance(ready_percent);
+      jobend_ready = chance(ready_percent);
       #1;
       if (rreq_valid && rreq_ready) begin
         while (rreq_q.size() != 0 && rreq_q[0].vr.eoj) begin
@@ -400,7 +414,7 @@ module jsd_disp_tb
             end
           end
           alloc_tag   <= ROB_W'(next_tag);
-          alloc_ready <= (rob_q.size() < ROB_DEPTH - 1) && chance(READY_PERCENT);
+          alloc_ready <= (rob_q.size() < ROB_DEPTH - 1) && chance(ready_percent);
         end
       end
 
@@ -453,19 +467,19 @@ module jsd_disp_tb
         if (hold_stop_req) hold_on = 1'b0;
         hold_start_req = 1'b0;
         hold_stop_req  = 1'b0;
-        if (SCENARIO == 7) hold_log[cyc] = hold_on;
+        if (scenario == 7) hold_log[cyc] = hold_on;
       end
 
   function automatic bit held(int c);
-    if (SCENARIO == 7) return hold_log.exists(c) && hold_log[c];
-    return (SCENARIO == 5 || SCENARIO == 6) && c >= HOLD_START && c < HOLD_START + HOLD_PERIOD * HOLD_COUNT
+    if (scenario == 7) return hold_log.exists(c) && hold_log[c];
+    return (scenario == 5 || scenario == 6) && c >= HOLD_START && c < HOLD_START + HOLD_PERIOD * HOLD_COUNT
         && (c - HOLD_START) % HOLD_PERIOD < HOLD_LENGTH;
   endfunction
 
   initial
     forever
       @(posedge clk) begin
-        if (SCENARIO == 7 && rst_n && hold_on && !hold_stop_req && dut.head_waiting
+        if (scenario == 7 && rst_n && hold_on && !hold_stop_req && dut.head_waiting
             && by_tag[dut.head_tag_r] != null && by_tag[dut.head_tag_r].hold_until) begin
           automatic int waiting = 0;
           foreach (rob_q[i]) if (rob_q[i].vr.eoj) waiting++;
@@ -691,7 +705,7 @@ module jsd_disp_tb
               if (load.last) begin
                 ctx_state[c] = CTX_SEARCH;
                 if (ctx_vec[c].vr.vp.unbounded) ctx_done_at[c] = cyc + $urandom_range(20, 600);
-                else if (SCENARIO == 0)
+                else if (scenario == 0)
                   ctx_done_at[c] = cyc + $urandom_range(
                       4 * ctx_vec[c].vr.vp.nt, 4 * ctx_vec[c].vr.vp.budget
                   ) + ENGINE_EXTRA - ctx_beat[c];
@@ -710,7 +724,7 @@ module jsd_disp_tb
             end
             if (ctx_state[c] == CTX_IDLE && !ctx_req[c]) begin
               // idle contexts come up staggered after reset in the random case
-              if (c < CONTEXTS_USED && (SCENARIO != 0 || chance(50))) ctx_req[c] <= 1'b1;
+              if (c < contexts_used && (scenario != 0 || chance(50))) ctx_req[c] <= 1'b1;
             end
           end
           if (dut.head_waiting && dut.ctx_eligible_r != '0 && !dut.admit) stall_cycles++;
@@ -719,7 +733,7 @@ module jsd_disp_tb
 
   // SEQUENCE
   task automatic make_jobs(int first_job);
-    case (SCENARIO)
+    case (scenario)
       1: begin
         add_job(first_job, 8, 6, 1'b0, 1'b0, 128, 100, 1, 1'b0);
       end
@@ -749,11 +763,11 @@ module jsd_disp_tb
       6: begin
         // ring indices wrap, as they do in the block
         for (int k = 0; k < 20; k++) begin
-          automatic int job = (first_job + k * (END_RUN + 1)) % RING_DEPTH;
+          automatic int job = (first_job + k * (end_run + 1)) % RING_DEPTH;
           automatic int first = source_q.size();
           add_job(job, 8, 6, 1'b0, 1'b0, 8, 13 + 3 * (k % 4), 16, 1'b0);
           if (k != 0) source_q[first].after_run = 1'b1;
-          for (int b = 1; b <= END_RUN; b++) begin
+          for (int b = 1; b <= end_run; b++) begin
             add_job((job + b) % RING_DEPTH, 8, 6, 1'b0, 1'b0, 8, 1, 1, 1'b1);
           end
         end
@@ -761,17 +775,17 @@ module jsd_disp_tb
       7: begin
         // a live job at budget 8, a run of bad jobs and a 1x1 vector at budget 1
         for (int k = 0; k < 3; k++) begin
-          automatic int job = (first_job + k * (END_RUN + 2)) % RING_DEPTH;
+          automatic int job = (first_job + k * (end_run + 2)) % RING_DEPTH;
           automatic int first;
           add_job(job, 8, 6, 1'b0, 1'b0, 8, 16, 16, 1'b0);
           // The hold starts with the last vector's chunks still to come, so
           // that the data mover's queue holds data chunks of two vectors.
           source_q[$-2].hold_from = 1'b1;
-          for (int b = 1; b <= END_RUN; b++) begin
+          for (int b = 1; b <= end_run; b++) begin
             add_job((job + b) % RING_DEPTH, 8, 6, 1'b0, 1'b0, 8, 1, 1, 1'b1);
           end
           first = source_q.size();
-          add_job((job + END_RUN + 1) % RING_DEPTH, 1, 6, 1'b0, 1'b0, 1, 4, 1, 1'b0);
+          add_job((job + end_run + 1) % RING_DEPTH, 1, 6, 1'b0, 1'b0, 1, 4, 1, 1'b0);
           source_q[first].after_run  = 1'b1;
           source_q[first].hold_until = 1'b1;
         end
@@ -802,9 +816,9 @@ module jsd_disp_tb
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     run_stubs();
-    repeat (RESET_AT) @(negedge clk);
+    repeat (reset_at) @(negedge clk);
     disable fork;
-    $display("reset after %0d cycles with %0d vectors sent and %0d released", RESET_AT,
+    $display("reset after %0d cycles with %0d vectors sent and %0d released", reset_at,
              vectors_total, released);
     vrec_valid = 1'b0;
     rreq_ready = 1'b0;
@@ -837,9 +851,9 @@ module jsd_disp_tb
   initial begin
     int cycles;
     longint busy_end;
-    if (RESET_AT != 0) reset_mid_traffic();
+    if (reset_at != 0) reset_mid_traffic();
     else repeat (4) @(negedge clk);
-    make_jobs(RESET_AT != 0 ? JOBS : 0);
+    make_jobs(reset_at != 0 ? JOBS : 0);
     // the source may start a transfer in the first cycle out of reset
     rst_n = 1'b1;
     run_stubs();
@@ -848,17 +862,17 @@ module jsd_disp_tb
     while (!(source_done && released == vectors_total && rob_q.size() == 0) && cycles < MAX_CYCLES) begin
       @(negedge clk);
       cycles++;
-      if (SCENARIO == 2 && cycles == 1000) begin
+      if (scenario == 2 && cycles == 1000) begin
         busy_window  = busy_sum;
         window_start = cyc;
       end
-      if (SCENARIO == 2 && cycles > 1000 && !source_done) begin
+      if (scenario == 2 && cycles > 1000 && !source_done) begin
         window_cycles = cyc - window_start;
         busy_end = busy_sum;
       end
     end
     if (cycles >= MAX_CYCLES) fail("watchdog: the vectors did not all leave");
-    if (SCENARIO == 2) begin
+    if (scenario == 2) begin
       // from cycle 1000 until the last vector has entered
       automatic real util = real'(busy_end - busy_window) / real'(CONTEXTS) / real'(window_cycles);
       $display("utilization of the contexts %0.3f over %0d cycles, admission stalls %0d", util,
@@ -870,26 +884,26 @@ module jsd_disp_tb
         "vectors %0d granted %0d killed %0d beats %0d bounded %0d worst margin %0d stalls %0d cycles %0d",
         vectors_total, live_granted, killed_seen, beats_checked, bounded_checked,
         max_latency_margin, stall_cycles, cycles);
-    if (SCENARIO == 1 && grant_cycles.size() >= 48) begin
+    if (scenario == 1 && grant_cycles.size() >= 48) begin
       $display("grants after the first: 8th at %0d, 48th at %0d, last at %0d cycles",
                grant_cycles[7] - grant_cycles[0], grant_cycles[47] - grant_cycles[0],
                grant_cycles[$] - grant_cycles[0]);
     end
-    if (SCENARIO == 5 || SCENARIO == 6) begin
+    if (scenario == 5 || scenario == 6) begin
       $display("%0d vectors late with a held cycle in their window", held_late);
       if (bounded_checked < 100) fail("fewer than 100 vectors checked outside the held stretches");
       if (held_late == 0) fail("no vector was held up by the stretches");
     end
-    if (SCENARIO == 6) begin
+    if (scenario == 6) begin
       $display("%0d vectors checked behind a run of %0d end markers, worst margin %0d", run_checked,
-               END_RUN, run_margin);
+               end_run, run_margin);
       if (run_checked < 5) fail("fewer than 5 vectors checked behind a run of end markers");
     end
-    if (SCENARIO == 7) begin
+    if (scenario == 7) begin
       $display("%0d holds, at least %0d end markers waiting at the end of each", holds_done,
                run_waiting_min);
       $display("%0d vectors checked behind a run of %0d end markers, worst margin %0d", run_checked,
-               END_RUN, run_margin);
+               end_run, run_margin);
       if (holds_done != 3) fail("the output hold did not end behind every run");
       if (run_waiting_min < 25) fail("fewer than 25 end markers waited when a hold ended");
       if (run_checked != 3) fail("a vector behind a run had a held cycle in its window");
