@@ -291,6 +291,7 @@ module jsd_tb_axi_mem
           resp = mem().write_resp(beat_addr);
           if (aw_q[0].resp == RESP_OKAY) aw_q[0].resp = resp;
           mem().write_beat(beat_addr, i_wdata, i_wstrb);
+          jobs().note_write(beat_addr);
           if (dump_fd != 0 && resp == RESP_OKAY && i_wstrb != '0) begin
             $fdisplay(dump_fd, "%0h %04h %032h", beat_addr, i_wstrb, i_wdata);
             $fflush(dump_fd);

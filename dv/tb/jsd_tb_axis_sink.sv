@@ -154,6 +154,7 @@ module jsd_tb_axis_sink
       if (k == 0) fail($sformatf("job %0d sent a null beat as its whole packet", seq));
       packets[seq].closed = 1'b1;
       packets[seq].ended  = 1'b1;
+      jobs().list[j].out_done = 1'b1;
       open = 1'b0;
       null_closes++;
       return;
@@ -175,6 +176,7 @@ module jsd_tb_axis_sink
     packets[seq].got++;
     if (last) begin
       packets[seq].ended = 1'b1;
+      jobs().list[j].out_done = 1'b1;
       open = 1'b0;
     end
   endfunction

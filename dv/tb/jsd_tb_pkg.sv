@@ -150,6 +150,7 @@ package jsd_tb_pkg;
     longint unsigned h_first_cycle;  // cycle of its first H read address
     longint unsigned full_at_ring;   // cycles with every read credit taken, up to the doorbell
     longint unsigned full_at_h;      // and up to the first H read address
+    bit              out_done;       // its last output beat was taken at the port
   } job_t;
 
   // Numbers of one test file line after its command
@@ -166,6 +167,16 @@ package jsd_tb_pkg;
     function int find_seq(int unsigned seq);
       foreach (list[i]) if (list[i].seq == seq) return i;
       return -1;
+    endfunction
+
+    // A write beat taken at the port that holds the last byte of a job's
+    // output region ends that job's output.
+    function void note_write(longint unsigned addr);
+      foreach (list[i]) begin
+        if (!list[i].bad && list[i].o_len != 0 && list[i].o_lo + list[i].o_len - 1 >= addr
+            && list[i].o_lo + list[i].o_len - 1 < addr + 16)
+          list[i].out_done = 1'b1;
+      end
     endfunction
   endclass
 

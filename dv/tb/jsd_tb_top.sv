@@ -517,6 +517,8 @@ module jsd_tb_top
       "reset_access_waiting": value = reset_access_waiting;
       "end_run":       value = u_trace.max_run;
       "end_run_checked": value = u_trace.run_checked;
+      "end_run_open":   value = u_trace.max_open_run;
+      "end_run_open_checked": value = u_trace.max_open_checked;
       default: begin
         value = 0;
         return 1'b0;

@@ -25,6 +25,7 @@ module jsd_tb_trace
     int unsigned     sc;
     longint unsigned cycle;
     int unsigned     run;      // jobs without vectors just ahead, if queued behind a record
+    int unsigned     open_run; // the same, if no record was ahead but the run was still inside
   } vec_t;
 
   vec_t            inflight[$];
@@ -63,6 +64,24 @@ module jsd_tb_trace
   int unsigned     run_firsts;       // queued first vectors behind RUN_SHOWN or more
   int unsigned     run_checked;      // of those, checked against the bound
   longint unsigned worst_run[int unsigned];  // per budget, their worst checked latency
+
+  // RUNS WITH NO VECTOR AHEAD
+  // A first vector can also be dispatched once every vector ahead of it has
+  // been released, while the end markers of the run are still inside. They
+  // are known to be inside while the last output beat of the job before the
+  // run has not been taken at the port (out_done), because a job's output
+  // and its end marker leave in order. Runs of RUN_LONG or more are counted
+  // on their own, because the admission's charge for that many end markers
+  // alone is above the bound of a budget-1 vector.
+  localparam int unsigned RUN_LONG = 25;
+  int unsigned     open_firsts;      // first vectors behind such a run
+  int unsigned     max_open_run;     // longest run ahead of one
+  int unsigned     open_long;        // behind RUN_LONG or more
+  int unsigned     open_long_checked;  // of those, checked against the bound
+  int unsigned     max_open_checked; // longest run ahead of one checked against the bound
+  longint unsigned worst_open[int unsigned];  // per budget, their worst checked latency
+  int unsigned     left_firsts;      // first vectors behind a run of RUN_SHOWN or more that had left
+  longint unsigned out_seen;         // cycle the output of the job dispatching now was seen done
 
   // Latency bound of a bounded budget
   function automatic longint unsigned bound_of(int unsigned budget);
@@ -121,7 +140,22 @@ module jsd_tb_trace
       fail($sformatf("dispatch of job %0d subcarrier %0d out of order", entry, sc));
       return;
     end
-    v.run = 0;
+    v.run      = 0;
+    v.open_run = 0;
+    if (j != disp_job && disp_job >= 0 && inflight.size() == 0 && j - disp_job - 1 >= RUN_SHOWN) begin
+      if (out_seen != 0) begin
+        left_firsts++;
+        $display("trace: job %0d subcarrier %0d dispatched at cycle %0d with no vector ahead, behind %0d jobs without vectors, %0d cycles after the last output beat of job %0d",
+                 entry, sc, cycle, j - disp_job - 1, cycle - out_seen, jobs().list[disp_job].entry);
+      end else begin
+        v.open_run = j - disp_job - 1;
+        open_firsts++;
+        if (v.open_run > max_open_run) max_open_run = v.open_run;
+        if (v.open_run >= RUN_LONG) open_long++;
+        $display("trace: job %0d subcarrier %0d dispatched at cycle %0d with no vector ahead, behind %0d jobs without vectors and the output of job %0d",
+                 entry, sc, cycle, v.open_run, jobs().list[disp_job].entry);
+      end
+    end
     if (j != disp_job && disp_job >= 0 && inflight.size() != 0) begin
       v.run = j - disp_job - 1;
       queued_firsts++;
@@ -132,6 +166,7 @@ module jsd_tb_trace
                  entry, sc, cycle, inflight.size(), v.run);
       end
     end
+    if (j != disp_job) out_seen = 0;
     disp_job = j;
     jobs().list[j].disp_count++;
     v.job   = j;
@@ -170,6 +205,17 @@ module jsd_tb_trace
         if (!worst_run.exists(budget) || latency > worst_run[budget]) worst_run[budget] = latency;
         $display("trace: job %0d subcarrier %0d, queued behind a run of %0d, left %0d cycles after dispatch, bound %0d",
                  entry, sc, v.run, latency, bound_of(budget));
+      end
+      if (v.open_run != 0) begin
+        if (!meets_held(v.cycle, v.cycle + bound_of(budget))) begin
+          if (v.open_run >= RUN_LONG) open_long_checked++;
+          if (v.open_run > max_open_checked) max_open_checked = v.open_run;
+          if (!worst_open.exists(budget) || latency > worst_open[budget])
+            worst_open[budget] = latency;
+        end
+        $display("trace: job %0d subcarrier %0d, dispatched with a run of %0d still inside, left %0d cycles after dispatch, bound %0d%s",
+                 entry, sc, v.open_run, latency, bound_of(budget),
+                 meets_held(v.cycle, v.cycle + bound_of(budget)) ? ", held cycles in its window" : "");
       end
       // The bound covers the vectors of jobs that are not killed, so a late
       // release is judged by late_check once the job's status is known.
@@ -249,6 +295,7 @@ module jsd_tb_trace
   function automatic void flush();
     inflight.delete();
     disp_job    = -1;
+    out_seen    = 0;
     read_job[0] = -1;
     read_job[1] = -1;
   endfunction
@@ -270,6 +317,12 @@ module jsd_tb_trace
     foreach (worst_run[budget])
       $display("trace: budget %0d, worst latency %0d cycles behind runs of %0d or more", budget,
                worst_run[budget], RUN_SHOWN);
+    $display("trace: %0d first vectors with no vector ahead behind a run of %0d or more still inside, longest run %0d, %0d behind runs of %0d or more, %0d of them checked against the bound, longest checked run %0d, %0d behind a run that had left",
+             open_firsts, RUN_SHOWN, max_open_run, open_long, RUN_LONG, open_long_checked,
+             max_open_checked, left_firsts);
+    foreach (worst_open[budget])
+      $display("trace: budget %0d, worst latency %0d cycles behind a run still inside", budget,
+               worst_open[budget]);
   end
 
   always @(posedge i_clk) begin
@@ -278,6 +331,7 @@ module jsd_tb_trace
     end else begin
       if (i_disp_valid) on_dispatch(i_disp_job, i_disp_sc);
       if (i_rel_valid) on_release(i_rel_job, i_rel_sc);
+      if (disp_job >= 0 && out_seen == 0 && jobs().list[disp_job].out_done) out_seen = cycle;
       if (i_arvalid && i_arready && i_arid <= 1) on_read(i_arid, longint'(i_araddr), i_arlen);
     end
     cycle++;

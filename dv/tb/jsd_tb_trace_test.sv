@@ -137,6 +137,48 @@ module jsd_tb_trace_test;
       $error("job counts wrong");
     end
 
+    // RUNS STILL INSIDE
+    // Job 10 leaves its vector, and job 36 starts behind 25 bad jobs while
+    // the output of job 10 has not been taken. Job 40 starts behind two bad
+    // jobs after the output of job 37 was taken, which is not counted.
+    jobs().clear();
+    rst_n = 1'b0;
+    step();
+    rst_n = 1'b1;
+    add_job(0, 10, 1, 1, 40'h1000, 40'h8000, 1'b0);
+    for (int i = 0; i < 25; i++) add_job(1 + i, 11 + i, 0, 0, 0, 0, 1'b1);
+    add_job(26, 36, 1, 1, 40'h2000, 40'h9000, 1'b0);
+    add_job(27, 37, 1, 1, 40'h3000, 40'hA000, 1'b0);
+    add_job(28, 38, 0, 0, 0, 0, 1'b1);
+    add_job(29, 39, 0, 0, 0, 0, 1'b1);
+    add_job(30, 40, 1, 1, 40'h4000, 40'hB000, 1'b0);
+    dispatch(10, 0);
+    step();
+    release_vector(10, 0);
+    step();
+    dispatch(36, 0);
+    step();
+    release_vector(36, 0);
+    step();
+    dispatch(37, 0);
+    step();
+    release_vector(37, 0);
+    step();
+    jobs().list[27].out_done = 1'b1;
+    step();
+    dispatch(40, 0);
+    step();
+    release_vector(40, 0);
+    expect_errors("first vectors behind runs", 0, seen);
+    if (u_trace.open_firsts != 1 || u_trace.max_open_run != 25 || u_trace.open_long != 1
+        || u_trace.open_long_checked != 1 || u_trace.max_open_checked != 25
+        || u_trace.left_firsts != 1) begin
+      errors++;
+      $error("runs still inside: %0d counted, longest %0d, %0d checked, %0d after the output left",
+             u_trace.open_firsts, u_trace.max_open_run, u_trace.open_long_checked,
+             u_trace.left_firsts);
+    end
+
     // PLANTED FAULTS
     u_trace.planted = 1'b1;
     jobs().clear();
