@@ -50,6 +50,12 @@ A scenario is a text file, one statement per line, '#' starts a comment.
 ``bad RULE [KEY=VALUE ...]``
     A descriptor that breaks one rule, built from a small good one. RULE is
     one of BAD_RULES below.
+``end_run count=N [kinds=bad,killed]``
+    N jobs without vectors in a row, taken in turn from the kinds given
+    (default both, bad first). A bad job takes the next rule of
+    END_RUN_RULES. A killed job is a 2x2 4-QAM job of one subcarrier, killed
+    in the mm build by an error on its first H beat and in the stream build
+    by tlast on its first input beat.
 ``rderr job=I stream=h|y beat=K [resp=slverr|decerr]``
 ``wrerr job=I beat=K [resp=slverr|decerr]``
     mm build: error response on beat K (16 bytes) of job I's region. Jobs
@@ -110,10 +116,14 @@ A scenario is a text file, one statement per line, '#' starts a comment.
     after), reset_access_waiting (accesses in their access phase waiting for
     PREADY when the reset fell), end_run (the longest run of jobs without
     vectors, bad or killed before any, between two jobs whose vectors were in
-    flight together) and end_run_checked (first vectors queued behind a run
-    of two or more, with no held cycle in their window). The stream build
-    has inflight, aborted, apb_waits and both reset_access and end_run
-    points, and also null_close (packets closed by a null beat), in_stalls
+    flight together), end_run_checked (first vectors queued behind a run
+    of two or more, with no held cycle in their window), end_run_open (the
+    longest such run ahead of a first vector dispatched with no vector
+    unreleased ahead of it, while the last output beat of the job before
+    the run had not been taken at the port) and end_run_open_checked (the
+    longest of those runs whose first vector had no held cycle in its
+    window). The stream build has inflight, aborted, apb_waits and both
+    reset_access and every end_run point, and also null_close (packets closed by a null beat), in_stalls
     and out_stalls (cycles with a beat offered and not taken), reset_in_busy
     and reset_out_busy (resets inside a job's input or an open packet) and
     held_in_reset (cycles an input beat was offered in reset).
@@ -244,10 +254,11 @@ RESP = {"slverr": 2, "decerr": 3}
 EXHAUSTIVE_LIMIT = 1 << 22
 COVER_POINTS = ("inflight", "out_rd", "out_wr", "slow_reads", "id_switches", "rd_err", "wr_err",
                 "aborted", "apb_waits", "reset_access_held", "reset_access_waiting", "end_run",
-                "end_run_checked")
+                "end_run_checked", "end_run_open", "end_run_open_checked")
 STREAM_COVER_POINTS = ("inflight", "aborted", "apb_waits", "null_close", "in_stalls",
                        "out_stalls", "reset_in_busy", "reset_out_busy", "held_in_reset",
-                       "reset_access_held", "reset_access_waiting", "end_run", "end_run_checked")
+                       "reset_access_held", "reset_access_waiting", "end_run", "end_run_checked",
+                       "end_run_open", "end_run_open_checked")
 MALFORM_KINDS = ("kind", "sc", "early", "late", "missing", "extra")
 # Fields a same= job may change, with their names in the model's descriptor
 SAME_FIELDS = {"lookahead": "lookahead", "budget": "budget", "out": "out_mode", "clip": "clip",
@@ -280,6 +291,15 @@ BAD_RULES = {
     "y_end": dict(y_addr=(1 << 40) - 16),
     "o_end": dict(o_addr=(1 << 40) - 16, nsc=8),
 }
+
+
+# Bad rules of an end_run, in turn. They change descriptor fields only, so
+# they are bad in both builds.
+END_RUN_RULES = ("nt_zero", "nt_high", "nr_low", "nr_high", "qam_zero", "qam_high", "qam_unused",
+                 "budget_low", "budget_high", "clip_zero", "nsc_zero", "reuse_zero", "reserved0",
+                 "reserved0_high", "reserved0_mid", "reserved2", "reserved7")
+END_RUN_KILLED = ["nt=2", "nr=2", "qam=4", "out=llr", "budget=8", "clip=12", "nsc=1", "reuse=1",
+                  "snr=12"]
 
 
 class ScenarioError(Exception):
@@ -462,6 +482,7 @@ class Generator:
         self.vectors_done = 0
         self.pairs_done = 0
         self.check_pairs = False
+        self.end_run_rule = 0
         self.need_reentry_cut = 0
         self.reentry_cuts = 0
         self.counters_exact = True
@@ -866,6 +887,20 @@ class Generator:
                     if len(words) < 2:
                         raise ScenarioError("bad needs a rule")
                     self.jobs.append(self.bad_job(words[1], words[2:], len(self.jobs)))
+                elif words[0] == "end_run":
+                    for kind in end_run_kinds(words[1:]):
+                        index = len(self.jobs)
+                        if kind == "bad":
+                            rule = END_RUN_RULES[self.end_run_rule % len(END_RUN_RULES)]
+                            self.end_run_rule += 1
+                            self.jobs.append(self.bad_job(rule, [], index))
+                        else:
+                            self.jobs.append(self.good_job(list(END_RUN_KILLED), index))
+                            if self.build == "mm":
+                                errors.append((number, ["rderr", f"job={index}", "stream=h", "beat=0"]))
+                            else:
+                                malforms.append((number, ["malform", f"job={index}", "kind=early",
+                                                          "beat=0"]))
                 elif words[0] == "random":
                     keys = dict(token.split("=", 1) for token in words[1:])
                     if keys.get("lookahead", "0") not in ("0", "1", "mix"):
@@ -937,6 +972,10 @@ class Generator:
             elif command == "bad":
                 self.batch.append(self.jobs[next_job])
                 next_job += 1
+            elif command == "end_run":
+                for _ in end_run_kinds(words[1:]):
+                    self.batch.append(self.jobs[next_job])
+                    next_job += 1
             elif command == "random":
                 keys = dict(token.split("=", 1) for token in words[1:])
                 for _ in range(int(keys.get("count", "8"))):
@@ -1238,6 +1277,17 @@ def job_count(fields):
     if len(counts) > 1 or (counts and counts[0] < 1):
         raise ScenarioError("a job takes one count of at least 1")
     return rest, counts[0] if counts else 1
+
+
+def end_run_kinds(fields):
+    """The kind of every job of an end_run statement, in order."""
+    keys = dict(token.split("=", 1) for token in fields)
+    if set(keys) - {"count", "kinds"} or "count" not in keys:
+        raise ScenarioError("end_run takes count=N and kinds=bad,killed")
+    kinds = keys.get("kinds", "bad,killed").split(",")
+    if not kinds or set(kinds) - {"bad", "killed"} or int(keys["count"]) < 1:
+        raise ScenarioError("end_run needs a count of at least 1 and kinds from bad and killed")
+    return [kinds[i % len(kinds)] for i in range(int(keys["count"]))]
 
 
 def load_scenario(path, settings):
