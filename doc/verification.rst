@@ -935,8 +935,6 @@ test                                     runs                         output hel
 =======================================  ===========================  ===================================
 ``stream_result_bus_hold_bad_run``       bad: 2, 6, 2, 8              128 of 256 x 10, 768 of 1024 x 3
 ``stream_result_bus_hold_killed_run``    killed, 4x4: 2, 5, 2, 5      48 of 64 x 40, 768 of 1024 x 2
-``stream_result_bus_hold_end_run_long``  bad and killed in turn:      12 of 16 x 150, 3072 once
-                                         12, 12
 ``top_result_bus_hold_end_run``          bad and killed by an H read  write readies: 128 of 256 x 10,
                                          error in turn: 2, 6, 2, 10   768 of 1024 x 3
 =======================================  ===========================  ===================================
@@ -953,7 +951,6 @@ test                                     seed  cycles  checked  worst      run  
 =======================================  ====  ======  =======  =========  =====  ==========  ======
 ``stream_result_bus_hold_bad_run``       97    22,964  450      95 (96)    2      2, 86       pass
 ``stream_result_bus_hold_killed_run``    98    15,141  398      80 (80)    2      2, 78       pass
-``stream_result_bus_hold_end_run_long``  99    14,245  266      95 (96)    none   none        known
 ``top_result_bus_hold_end_run``          97    19,642  333      78 (96)    2      1, 74       pass
 =======================================  ====  ======  =======  =========  =====  ==========  ======
 
@@ -964,12 +961,76 @@ never reached and no backlog stood ahead of that vector. A run of the same
 kind of pairs with runs of 0 to 4 bad jobs, made by hand and not kept, gave
 the same split. This fits the four launched jobs that the stream data mover
 holds (Jungfrau-SD microarchitecture, section Stream data mover), but it is
-a reading of these runs, not a proof. ``stream_result_bus_hold_end_run_long``
-asks for a run of three or more (``end_run`` 3) and is listed as known
-until an RTL reaches it. Every other check passed in all four tests, and
-``stream_result_bus_hold_killed_run`` reached the bound of 80 cycles
-exactly at budget 4. The tests have not been run in ``make coverage``,
-whose 2-engine builds may not reach the same figures.
+a reading of these runs, not a proof. The longer runs of the next section
+show the same limit at the ports. Every other check passed in all three
+tests, and ``stream_result_bus_hold_killed_run`` reached the bound of 80
+cycles exactly at budget 4. The tests have not been run in ``make
+coverage``, whose 2-engine builds may not reach the same figures.
+
+Long runs with no vector ahead
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A run can also stand ahead of a first vector when no vector is ahead of
+it, because every vector of the job before the run has been released while
+the end markers still wait behind that job's output. The admission has to
+cover those markers on its own. The trace checker counts such a first
+vector when no earlier vector is unreleased and the job before the run has
+not yet had its last output beat taken at the port (the ``tlast`` beat in
+the stream build, the write beat that holds the last byte of its output
+region in the mm build). A job's output and its end marker leave in order,
+so the markers of the run are then still inside the block. The checker
+prints each such vector with its latency, and gives the longest run ahead
+of one (``end_run_open``) and the longest ahead of one with no held cycle
+in its window (``end_run_open_checked``). ``tb_trace`` builds a run of 25
+at the checker's ports and checks both figures.
+
+The admission's charge for 25 end markers alone is above the bound of a
+budget-1 vector (68 cycles), so both tests below ask for 25 in both
+figures. Each pairs an 8x8 4096-QAM LLR job of 128 subcarriers at budget 8
+with a 1x1 4-QAM LLR job of 16 subcarriers at budget 1, with a run of
+thirty between them (``end_run count=30``), bad descriptors and killed
+jobs in turn. The killed jobs get ``tlast`` on their first input beat in
+the stream build and an error on their first H read in the mm build. The
+output is held over the first job of each pair, from its first or its
+96th dispatch.
+
+=======================================  ===================================================
+test                                     output held (cycles of each period and periods)
+=======================================  ===================================================
+``stream_result_bus_hold_end_run_long``  3072 once, 2048 once, 12 of 16 x 150,
+                                         128 of 256 x 12
+``top_result_bus_hold_end_run_long``     write readies: 3072 once, 2048 once, then write
+                                         readies and responses: 768 of 1024 x 3
+=======================================  ===================================================
+
+Results on the RTL before the reorder buffer reported end-marker releases,
+each from ``make test VARIANT=stream TESTS=<test>`` or ``make test
+TESTS=<test>`` with the seed of its list. The worst latencies are over the
+vectors with no held cycle in their window.
+
+=======================================  ====  ======  =======  ========  ========  ========  ======
+test                                     seed  cycles  checked  worst,    worst,    end_run   result
+                                                       vectors  budget 8  budget 1  _open
+                                                                (96)      (68)
+=======================================  ====  ======  =======  ========  ========  ========  ======
+``stream_result_bus_hold_end_run_long``  99    26,369  427      95        32        0         known
+``top_result_bus_hold_end_run_long``     99    21,881  367      78        31        0         known
+=======================================  ====  ======  =======  ========  ========  ========  ======
+
+No first vector was dispatched behind a run still inside, in either build.
+In every pair the first vector of the budget-1 job was dispatched only
+after the last output beat of the long job had been taken, 705 or 706
+cycles later in the stream build and 1,411 to 1,639 cycles later in the mm
+build, whatever the hold. A run of the first mm pair with the testbench's
+port log (made by hand, not kept) shows the cause. The H read of job 2, the
+first killed job, was issued at cycle 937, but that of job 4, the next
+killed job, only at cycle 6,217, four cycles after the long job's last
+write address. This fits a block that holds four launched jobs in the mm
+build as well. At most three end markers can then be ahead of a first
+vector, and a run of 25 still inside cannot be built at the block's ports
+in either build. Both tests are listed as known for that reason, and the
+long runs are built at the ports of ``jsd_disp`` by its unit tests. Every
+other check passed, and every checked vector met its bound.
 
 Engine unit tests of the look-ahead
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1087,6 +1148,9 @@ latency close to the bound                 ``cg_bound.cp_percent``             p
 first vector queued behind a run of two    none, counted by the trace          ``stream_result_bus_hold_bad_run``,
 or more jobs without vectors               checker                             ``stream_result_bus_hold_killed_run``,
                                                                                ``top_result_bus_hold_end_run``
+first vector with no vector ahead behind   none, counted by the trace          ``stream_result_bus_hold_end_run_long``,
+a run of 25 or more still inside           checker                             ``top_result_bus_hold_end_run_long``
+                                                                               (both known, not reached)
 each QAM order, Nt 1 to 8, nr above nt     ``cg_stream.cp_qam``,               scenarios (``top_sweep_nt``)
                                            ``cg_job.cp_nt``,
                                            ``cg_job.cp_nr_above``,
