@@ -1003,34 +1003,40 @@ test                                     output held (cycles of each period and 
                                          readies and responses: 768 of 1024 x 3
 =======================================  ===================================================
 
-Results on the RTL before the reorder buffer reported end-marker releases,
-each from ``make test VARIANT=stream TESTS=<test>`` or ``make test
-TESTS=<test>`` with the seed of its list. The worst latencies are over the
-vectors with no held cycle in their window.
+Results, each from ``make test VARIANT=stream TESTS=<test>`` or ``make
+test TESTS=<test>`` with the seed of its list, on the RTL before the
+reorder buffer reported end-marker releases (before) and after it (after).
+The worst latencies are over the vectors with no held cycle in their
+window.
 
-=======================================  ====  ======  =======  ========  ========  ========  ======
-test                                     seed  cycles  checked  worst,    worst,    end_run   result
-                                                       vectors  budget 8  budget 1  _open
-                                                                (96)      (68)
-=======================================  ====  ======  =======  ========  ========  ========  ======
-``stream_result_bus_hold_end_run_long``  99    26,369  427      95        32        0         known
-``top_result_bus_hold_end_run_long``     99    21,881  367      78        31        0         known
-=======================================  ====  ======  =======  ========  ========  ========  ======
+=======================================  ======  ====  ======  =======  ========  ========  ========  ======
+test                                     RTL     seed  cycles  checked  worst,    worst,    end_run   result
+                                                               vectors  budget 8  budget 1  _open
+                                                                        (96)      (68)
+=======================================  ======  ====  ======  =======  ========  ========  ========  ======
+``stream_result_bus_hold_end_run_long``  before  99    26,369  427      95        32        0         known
+``stream_result_bus_hold_end_run_long``  after   99    26,257  428      94        32        0         known
+``top_result_bus_hold_end_run_long``     before  99    21,881  367      78        31        0         known
+``top_result_bus_hold_end_run_long``     after   99    21,881  367      77        31        0         known
+=======================================  ======  ====  ======  =======  ========  ========  ========  ======
 
 No first vector was dispatched behind a run still inside, in either build.
 In every pair the first vector of the budget-1 job was dispatched only
 after the last output beat of the long job had been taken, 705 or 706
-cycles later in the stream build and 1,411 to 1,639 cycles later in the mm
-build, whatever the hold. A run of the first mm pair with the testbench's
-port log (made by hand, not kept) shows the cause. The H read of job 2, the
-first killed job, was issued at cycle 937, but that of job 4, the next
-killed job, only at cycle 6,217, four cycles after the long job's last
-write address. This fits a block that holds four launched jobs in the mm
-build as well. At most three end markers can then be ahead of a first
-vector, and a run of 25 still inside cannot be built at the block's ports
-in either build. Both tests are listed as known for that reason, and the
-long runs are built at the ports of ``jsd_disp`` by its unit tests. Every
-other check passed, and every checked vector met its bound.
+cycles later in the stream build and 1,411 to 1,641 cycles later in the mm
+build, whatever the hold and on both RTLs. A run of the first mm pair on
+the earlier RTL with the testbench's port log (made by hand, not kept)
+shows the cause. The H read of job 2, the first killed job, was issued at
+cycle 937, but that of job 4, the next killed job, only at cycle 6,217,
+four cycles after the long job's last write address. This fits a mover that
+launches no job while one is four jobs behind, in both builds (Jungfrau-SD
+microarchitecture, section Admission). At most three end markers can then
+be ahead of a first vector, and a run of 25 still inside cannot be built at
+the block's ports in either build. Both tests are listed as known for that
+reason. The long runs are built at the ports of ``jsd_disp`` instead, by
+``unit_disp_end_run``, ``unit_disp_end_hold`` and
+``unit_disp_end_hold_mm``. Every other check passed, and every checked
+vector met its bound.
 
 Engine unit tests of the look-ahead
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
