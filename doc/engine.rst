@@ -759,6 +759,37 @@ now have hundreds of picoseconds to spare. The clip level, which misses
 after it, is the sum of Tc and C behind the S4 sum, two adds in series
 (``jsd_llr``), and was not changed.
 
+The full mm build (``make synth``, with ``SYNTH_THREADS=2``) on the RTL of
+the second change has 2,915,865 cells and 555,999 registers, and a worst
+slack of -230.4 ps at 126 endpoints (-4.6 ns in all), against -468.9 ps on
+the 1.1 RTL. The enumerator's level state meets in every engine, by
++68.2 ps or more. Eleven of the twelve engines miss (``g_engine[0]`` meets
+by +11.3 ps), and outside them the QR and the DMA:
+
+==============================================================  =========  =========
+path in the full build                                          endpoints  worst
+==============================================================  =========  =========
+turn pair from the S4 probe compare (``u_turn.turn_pair_r``)    13         -230.4 ps
+pair above in the enumerator (``u_pen.sel_rank_i_r``)           11         -166.4 ps
+enumerator S2 steps from the probe phase (``u_pen.s3_step_r``)  70         -88.6 ps
+clip level (``u_llr.s5_clip_level_r``)                          25         -75.0 ps
+child u (``u_calc.s3_child_u_r``)                               4          -46.0 ps
+QR column step (``u_qrd``, ``col_r``)                           2          -45.9 ps
+y fetch address of the DMA (``u_dma``)                          1          -6.4 ps
+==============================================================  =========  =========
+
+The turn pair misses in one engine only. Its path runs from the probe's
+compare in S4 through the select of the enumerator's variants, which
+drives about 50 loads, and a carry chain into the turn registers. The pair
+above starts at the S2 context, which selects the read of the 32 level
+entries, as the level state did before. The enumerator's S2 steps run from
+the registered probe phase through the cut masks and the staircase step.
+Those registers now also feed the two bisection steps of the state write,
+and the same path fell from +233.9 to +69.2 ps in the engine alone over
+the two changes, so the added load is the likely cause. It was not traced
+further. Only the level state was aimed at by this change, and no path of
+this table has been laid out on this RTL.
+
 Known weaknesses
 ----------------
 
@@ -770,8 +801,11 @@ Known weaknesses
 * The engine misses 360 MHz alone by 65.5 ps at 24 endpoints (``make
   synth-units UNIT=jsd_eng``), on the clip level of ``jsd_llr``, which adds
   C to Tc behind the S4 sum. The same RTL path had +26.4 and +120.4 ps in
-  the two runs before, and the synthesis layout estimate meets in every run
-  (see Enumerator state write under Synthesis).
+  the two runs before, and the synthesis layout estimate meets in every run.
+  In the full mm build (``make synth``) eleven engines miss, by up to
+  230.4 ps, on the turn pair from the S4 probe compare, the enumerator's
+  pair above and S2 steps, the clip level and the child u (see Enumerator
+  state write under Synthesis).
 * Four contexts of one engine that end close together with long results
   queue at the result buffer, as described under Contexts. The 29-cycle
   worst case was worked out by hand, and no proof covers six-beat results.
