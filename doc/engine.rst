@@ -1086,6 +1086,13 @@ has anyway. Synthesis removes their logic.
   of the pairs-left flags and of the next pairs test the new timing as they
   stand.
 
+The pen proofs of CI pass on this RTL: ``make formal_pen_qam4`` (full
+proof), ``formal_pen_bmc20_qam16`` (depth 20) and
+``formal_pen_bmc12_mixed`` (depth 12), in 1,644, 1,279 and 383 s of
+process time. The machine was shared in that run, so the first two took
+longer than the one-hour limit of their proof file in wall time, and the
+limit was raised in a copy of the file for the run.
+
 Each of the three new checks was seen to fire in ``unit_eng_l3`` on a fault
 planted in a copy of the RTL: ``a_write_as_recomputed`` at 35 ns when the
 probe state without a cut was stepped on visits without a probe,
