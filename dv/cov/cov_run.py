@@ -48,9 +48,8 @@ def source_digest(sources):
 # plusarg of its name. Only whole numbers are passed that way.
 SETTING = re.compile(r'\bplusarg_setting\(\s*"(\w+)"')
 WHOLE_NUMBER = re.compile(r"^-?\d+$")
-
-
-COMMENT_OR_STRING = re.compile(r'//[^\n]*|/\*.*?\*/|"(?:\\.|[^"\\])*"', re.DOTALL)
+COMMENT = re.compile(r"//[^\n]*|/\*.*?\*/", re.DOTALL)
+STRING = re.compile(r'"(?:\\.|[^"\\])*"')
 
 
 def run_time_names(top, sources):
@@ -59,20 +58,20 @@ def run_time_names(top, sources):
     for item in sources:
         path = Path(item)
         if path.suffix in (".sv", ".v") and path.is_file():
-            text = path.read_text(errors="replace")
-            if header.search(text):
-                return {name for name in set(SETTING.findall(text)) if read_only_once(name, text, top)}
+            code = COMMENT.sub(" ", path.read_text(errors="replace"))
+            if header.search(code):
+                return {name for name in set(SETTING.findall(code)) if only_through_setting(name, code, top)}
     return set()
 
 
 # A parameter that the code also reads directly would keep its default when
 # the plusarg sets another value, so it stays a build parameter. Its name may
 # appear in its declaration and once in each plusarg_setting() call.
-def read_only_once(name, text, top):
-    code = COMMENT_OR_STRING.sub(" ", text)
+def only_through_setting(name, code, top):
+    calls = len(re.findall(rf'\bplusarg_setting\(\s*"{name}"', code))
+    code = STRING.sub(" ", code)
     uses = len(re.findall(rf"\b{name}\b", code))
     declared = len(re.findall(rf"\bparameter\b[^,;)=]*\b{name}\s*=", code))
-    calls = len(re.findall(rf'\bplusarg_setting\(\s*"{name}"', text))
     if uses > declared + calls:
         print(f"cov_run: {top} reads {name} directly as well, so it stays a build parameter", flush=True)
         return False
