@@ -790,6 +790,10 @@ the two changes, so the added load is the likely cause. It was not traced
 further. Only the level state was aimed at by this change, and no path of
 this table has been laid out on this RTL.
 
+The stream build's full synthesis (``make synth VARIANT=stream``) has not
+been completed on this RTL. Its one run was stopped by the kernel for lack
+of memory on a shared machine.
+
 Known weaknesses
 ----------------
 
