@@ -1522,33 +1522,16 @@ that each of the two checks fails on the fault that it guards.
 CI run
 ------
 
-``.ci/run`` installs what is missing and then starts its seven targets at
-once, each into a log of its own under ``build/ci``. The targets write to
-separate folders, so their order does not matter. Each gets a ``JOBS``
-share of the cores (``nproc``, or ``CI_CORES`` where it is set) in eighths,
-rounded up, and no fewer jobs than its floor:
-
-===================================  ======  =====  ==========================================
-target                               share   floor  why
-===================================  ======  =====  ==========================================
-``make formal``                      3/8     3      the two longest proofs need a core each
-                                                    from the start, and one more runs the rest
-``make coverage``                    3/8     2      many builds and short runs
-``make mutants``                     2/8     2      one job for the longest test, one for the
-                                                    rest
-``make test VARIANT=mm``             2/8     1      many short runs
-``make test VARIANT=stream``         2/8     1      many short runs
-``make lint``                        none    2      the two builds take Verilator several
-                                                    minutes each, so two steps run at once
-``make elab``                        none    1      one step at a time, ends early
-===================================  ======  =====  ==========================================
-
-Make keeps going past a failed step, so the log of ``make formal`` names the
-result of every proof. The run prints a line as each target ends, then the
-last 40 lines of each failed target's log (the test lists excepted), a table
-of every target's result, wall time and jobs, and last the failures and the
-closing line of each test list, the mm list at the very end. Any failed
-target fails the run.
+``.ci/run`` installs what is missing and then runs ``make lint``, ``make
+elab``, ``make mutants``, ``make formal``, ``make coverage`` and ``make
+test`` for both builds one after another, each with every core, the mm
+list last. A run that started the seven targets at once, each with a
+share of the cores and a log of its own, was written and tried, but it was
+never seen to pass: on the shared machine where it was tried, unit tests
+with a 300 s limit (``eng_bringup_rate``, ``unit_sif_rate``) ran out of
+time while the coverage builds and the proofs ran beside them. The
+targets one after another passed in 4,209 s on the 1.1 tree, so CI keeps
+that order until a parallel run is shown to pass with its tests' limits.
 
 Mutants
 -------
