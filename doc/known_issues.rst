@@ -9,45 +9,31 @@ Targets missed
 --------------
 
 * Timing at 360 MHz is not met by the full builds in synthesis. ``make
-  synth`` on the 1.1 RTL reports -468.9 ps in the mm build and ``make synth
-  VARIANT=stream`` -358.6 ps, in every engine, on the path from the S4
-  context (``s4_ctx_r``) through the enumerator's state write into
-  ``u_pen.level_r`` and ``u_pen.left_r``. With the look-ahead the state
-  write picks among four outcomes of the level read at the S4 context. The
-  same path meets by +48.1 ps in the engine's own synthesis and by
-  +248.1 ps in its layout, which is the timing sign-off. The full run's
-  report gives each net a wire that grows with the area of the whole
-  netlist, which costs the engine's wide context selects several hundred
-  picoseconds against the unit run (Jungfrau-SD implementation, sections
-  Synthesis and layout timing, and Release 1.1). Release 1.0 missed by
-  -160.6 ps (mm) and -91.3 ps (stream) on other engine paths. The next
-  change is to write the level state from the outcome registered in S3
-  with one select in S4, which must be written into the engine notes and
-  reviewed first, and which changes the timing that the enumerator's
-  proofs assume.
-* ``jsd_disp`` misses the clock alone in synthesis (``make synth-units
-  UNIT=jsd_disp``, as run by ``make pnr``): -75.3 ps in the mm build and
-  -185.4 ps in the stream build on the 1.1 RTL (-33.6 ps and -213.7 ps on
-  the release 1.0 RTL, at 2 and 5 endpoints), on the path from the
-  ``i_rel_tag`` input through the 64-entry cost lookup of the admission
-  into ``u_adm.backlog_r``. The mm miss was already there before this
-  release (-31.2 ps on the same path). The stream miss grew with the wider backlog that
-  charges every end marker of a run. Both layouts meet the path (WC setup
-  +127.0 ps and +151.1 ps, ``make pnr``). The fix is to look up the
-  released cost one cycle after the tag arrives, which keeps the backlog
-  one cycle longer on the safe side. It was found on the release RTL after
-  its layout had started and is not made in this release.
-* ``jsd_qrd`` misses the clock alone in synthesis by 109.2 ps at 3
-  endpoints (``make synth-units UNIT=jsd_qrd`` on the release RTL), in one
-  CORDIC column of step 0 (``g_layer[2]``, ``col_r[16]`` to ``col_r[17]``,
-  35 cells deep). The previous unit run gave +58.0 ps. Every QR part meets
-  the clock in layout, and the QR meets it in both full runs (+103.6 ps
-  and +36.3 ps). The path has not been traced further.
-* The stream build's full synthesis (``make synth VARIANT=stream``) on the
-  release RTL reports -91.3 ps at 324 endpoints, in nine engines on the
-  same paths as the mm build and in ``u_disp`` (-91.3 ps from the head's
-  record into the release bound of its admission, which meets in layout by
-  +151.1 ps at WC). ``u_sif`` and ``u_qrd`` meet the clock in this run.
+  synth`` (with ``SYNTH_THREADS=2``) on the current RTL reports -230.4 ps
+  at 126 endpoints in the mm build, against -468.9 ps on the 1.1 RTL. The
+  enumerator now writes its level state from the outcomes carried from S2
+  (Jungfrau-SD search engine, section State write), and that state meets
+  in every engine by +68.2 ps or more. Eleven of the twelve engines miss,
+  on the turn pair from the S4 probe compare (-230.4 ps, one engine), the
+  enumerator's pair above (``u_pen.sel_rank_i_r``, -166.4 ps), its S2
+  steps from the registered probe phase (-88.6 ps), the clip level of
+  ``jsd_llr`` (-75.0 ps) and the child u (-46.0 ps), and outside them one
+  QR column step (-45.9 ps) and the DMA's y fetch address (-6.4 ps). The
+  full report gives each net a wire that grows with the area of the whole
+  netlist (Jungfrau-SD implementation, section Synthesis and layout
+  timing). ``make synth VARIANT=stream`` was not run on this RTL (-358.6
+  ps on the 1.1 RTL). These paths have not been changed yet.
+* ``jsd_eng`` misses the clock alone in synthesis by 65.5 ps at 24
+  endpoints (``make synth-units UNIT=jsd_eng``), on the clip level of
+  ``jsd_llr``, the sum of Tc and C behind the S4 sum, whose RTL did not
+  change. The same path had +26.4 and +120.4 ps in the two runs before it
+  (after the carried state write alone the engine missed by 18.3 ps on the
+  result buffer and the probe digits, which a second change then gave
+  hundreds of picoseconds of slack). Synthesis times its own ripple-carry
+  sums slower than its layout estimate, which meets in every run by 2.1 to
+  7.8 ps, so the worst endpoint moves among those paths from run to run.
+  The engine has not been laid out on this RTL, and the clip level has not
+  been changed.
 * Engine utilization in the stream build is 70.8% at the operating point
   (``make test VARIANT=stream TESTS=stream_util_4x4_16``, listed as known).
   The 64-bit input carries 16 beats per 4 vectors at 4x4 reuse 4, so at
@@ -66,6 +52,15 @@ Targets missed
 Layout
 ------
 
+* The current RTL was not laid out as a whole. ``make pnr`` and
+  ``make pnr VARIANT=stream`` were not run on it, so the changed units
+  (``jsd_eng``, ``jsd_disp``, ``jsd_rob``, ``jsd_top``'s wiring) have no
+  layout, equivalence proof or netlist test on this RTL. Of the QR, only
+  step 0 was laid out and proved again after the early CORDIC directions
+  (``make qrd-pnr PART=step0``, +151.1 ps setup at WC, no violation, and
+  ``make qrd-equiv``), and steps 1 to 3 were proved from their synthesized
+  netlists only. ``jsd_qrd`` alone now meets the clock by 141.0 ps (``make
+  synth-units UNIT=jsd_qrd SYNTH_THREADS=2``, -109.2 ps on the 1.1 RTL).
 * On the 1.1 RTL only the changed units were laid out and proved again
   (``jsd_eng``, ``jsd_csr``, ``jsd_dma``, ``jsd_sif``, ``jsd_qhy`` and
   ``jsd_disp``, both builds). ``make pnr-netlist``, the top-level test and
@@ -96,16 +91,28 @@ Layout
 Proofs
 ------
 
-* With the look-ahead the enumerator proofs grew much slower.
-  ``formal_pen_qam4`` (full proof, in CI) takes about 31 minutes of CPU
-  (62 s before) and ``formal_pen_bmc20_qam16`` about 21 minutes.
-  ``formal_pen_bmc20_mixed`` did not finish (18 of 20 steps in 2,376 s,
-  about 10 minutes per step) and is run only by name, so CI checks mixed
-  orders to depth 12 (``formal_pen_bmc12_mixed``), which holds at most two
-  visits of one context. ``make formal`` no longer fits the half hour that
-  CI aims at, and ``.ci/run`` on a clean clone of the 1.1 tree took 77
-  minutes (4,646 s, the formal step about 26 minutes of it), against the
-  30-minute aim.
+* The enumerator proofs are slow. On the RTL with the carried state write
+  ``formal_pen_qam4`` (full proof, in CI) took 1,644 s of process time,
+  ``formal_pen_bmc20_qam16`` 1,279 s and ``formal_pen_bmc12_mixed`` 383 s
+  (1,538, 1,307 and 456 s in the 1.1 CI run), all passing. Their proof file
+  gives each one hour of wall time. They still run the enumerator at its
+  full size (four contexts, eight levels, 64 mask positions). Size
+  parameters of ``jsd_pen`` (contexts, levels, mask positions) are in the
+  RTL, but a harness at the sizes that the requirements name (Nt up to 2,
+  4- and 16-QAM) has not been landed, so the proofs are not yet cheaper.
+  ``formal_pen_bmc20_mixed`` did not finish and is run only by name, so CI
+  checks mixed orders to depth 12, which holds at most two visits of one
+  context. ``.ci/run`` took 77 minutes on a clean clone of the 1.1 tree
+  (4,646 s) and 4,209 s in the landing run, against the 30-minute aim.
+  Building each coverage model once per testbench and set of sizes
+  (``make coverage``) shortens it, and a run of the CI targets side by side
+  was tried and not kept (Jungfrau-SD verification, section CI run).
+* The precondition of the enumerator's state write (no entry of the
+  visited level and no clear of its context between its S1 and S4, and the
+  outcome ports equal to the S1 inputs three cycles late) is checked only
+  in simulation (``a_no_write_in_flight``, ``a_upd_from_s1``,
+  ``a_one_stage_per_ctx``, ``a_load_to_waiting_ctx``). The pen proofs
+  assume it, and the engine proof keeps ``jsd_pen`` as a black box.
 
 * The engine progress proof (``make formal_eng_flow_k12``, in ``make
   formal``) is a full proof by k-induction, but only at Nt up to 2 (one load
@@ -132,9 +139,14 @@ Proofs
 Mutants
 -------
 
-``make mutants`` (in CI) kills 31 of the 38 mutants of the mutant table
+``make mutants`` (in CI) kills 28 of the 35 mutants of the mutant table
 ("Mutants", in ``dv/mutants``), which are deliberate test bugs applied to
-copies. M07, M08, M10, M12, M18 and M29 are proved equivalent at their
+copies. M02 (the admission's table write, which now waits a cycle), M37
+(the diagonal cut reset at entry, whose line the enumerator's size
+parameters rewrote) and M39 (the probe cut of the old S4 state write, now
+a simulation-only reference) left the table because their lines are gone.
+No row has been drawn on the new lines of ``jsd_disp_adm`` or on the
+carried state write of ``jsd_pen`` yet. M07, M08, M10, M12, M18 and M29 are proved equivalent at their
 unit's ports by ``make mutants_equiv``, which passes as a whole, and one
 (M21) is waived.
 
@@ -162,6 +174,12 @@ unit's ports by ``make mutants_equiv``, which passes as a whole, and one
 Weaknesses
 ----------
 
+* ``jsd_pen`` was the least covered unit on the 1.1 RTL (197 of 204 lines
+  and 72 of 74 branches in ``make coverage``). Its missed lines and
+  branches have not been read yet, so none is reached by a new test or
+  excluded with a reason. The old S4 state write now stands in ``jsd_pen``
+  as a simulation-only reference under ``ifndef SYNTHESIS``, which the
+  coverage build counts as RTL lines.
 * At a budget of 32 the look-ahead spends the budget on other pairs, so
   its LLRs differ from those of the plain search. On the model's figure
   run (``make lookahead-figures``) the share of unclipped LLRs within
@@ -198,28 +216,33 @@ Weaknesses
   whose window holds no held cycle (Jungfrau-SD verification, section
   Output held in stretches). Both builds meet it there, with at most 79 of
   96 cycles at budget 8 in the mm build and 95 in the stream build.
-* The reorder buffer reports no release for an end marker, so the
-  admission cannot tell when a run of them has left. While an entry is
-  ahead of the head, its backlog charges every marker of the run, which
-  ``unit_disp_end_run`` checks at the dispatcher's ports (runs of twelve
-  bad jobs behind held output; it failed with the earlier charge of three
-  markers). With no entry ahead, a run whose charge exceeds the head's
-  deadline by itself leaves only the running bound to decide, and the
-  bound falls during an output hold. In the stream build such a run (at
-  least 25 markers at budget 1, 31 with 96-byte records at budget 8) can
-  therefore let a vector leave late if the output is held while the run
-  waits. This was found by reasoning, and no test builds it. Closing it
-  needs the reorder buffer to report end-marker releases to the dispatcher.
-* At the top level, the tests with runs of bad and killed jobs under a
-  held output (Jungfrau-SD verification, section Runs of jobs without
-  vectors) meet the bound in both builds, but in them a job's first vector
-  was never queued behind a run of three or more, so the case has not been
-  reached through the block's ports. ``stream_result_bus_hold_end_run_long``
-  asks for it and is listed as known.
-* The mm build's admission charges no end markers. Its write engine still
-  takes a cycle and a write-address queue place for each end chunk, so a
-  long run of end markers may be uncharged time there too. This was found
-  by reasoning and has not been worked through or tested.
+* A run of end markers can stand ahead of a job's first vector only at the
+  dispatcher's ports. The reorder buffer now reports each end marker's
+  release and the admission counts every marker as an item of its own, and
+  ``unit_disp_end_hold`` (stream) and ``unit_disp_end_hold_mm`` build a run
+  of 60 behind a held output: the vector behind it leaves in 33 and 63
+  cycles against the bound of 68 (81 and 91 before the report). At the top
+  level a run of three or more jobs without vectors never stands ahead of a
+  first vector in either build, because the mover launches no job while
+  one is four jobs behind, so the first vector behind such a run is
+  dispatched only after the job before the run has sent its last output
+  beat. ``stream_result_bus_hold_end_run_long`` and
+  ``top_result_bus_hold_end_run_long`` ask for a run of 25 or more still
+  inside the block ahead of a first vector with no vector ahead (cover
+  point ``end_run_open``, 0 of 25 in both) and are listed as known for that
+  reason. Every vector of both with no held cycle in its window met its
+  bound (at most 94 of 96 cycles at budget 8 and 32 of 68 at budget 1).
+* The mm admission charges an end marker one cycle in its running release
+  bound and the whole chunk (4/3 cycle) in its backlog. The whole chunk in
+  the bound cost one of the 48 vectors in flight in ``top_result_bus_8x8``,
+  and the one-cycle charge was reviewed by reading the write engine (Design
+  review, section Admission release pipeline, row AR3). No test builds the
+  case of three unreleased markers ahead of a head, which is the most the
+  block allows.
+* ``jsd_rob`` alone meets the clock by 16.5 ps (``make synth-units
+  UNIT=jsd_rob``), against +112.2 ps before the end-marker report, on the
+  path from ``i_chunk_ready`` into ``u_out.out_chunk_r`` (18 cells, 16
+  before).
 * ``jsd_disp`` was split this release, with its input queue, R request,
   job end and waiting queue moved into ``jsd_disp_intake``. A proof of the
   old dispatcher's synthesized netlist against the new RTL ended
@@ -228,14 +251,6 @@ Weaknesses
   top-level tests of both builds and the proofs of the new dispatcher's
   own netlists in ``make pnr``, not by an equivalence proof with the old
   RTL.
-* A damaged line in one test's coverage data does not fail ``make
-  coverage``, because the merge step accepts it and leaves the figures
-  unchanged. A damaged or missing merged report, and a test that left no
-  data, do fail it.
-* The 300 s limit of a mutant equivalence row includes building its
-  model, so on a heavily loaded machine M21 and the M10-scale check can end
-  undecided before the proof starts. Such a run fails, and both passed
-  when run again on a quieter machine (``make mutants_equiv IDS=...``).
 * Synthesis and layout time the same paths up to about 550 ps apart, in
   both directions (Jungfrau-SD implementation, section Synthesis and layout
   timing). Both read the same cells and agree without wires. Layout
