@@ -1532,6 +1532,11 @@ with a 300 s limit (``eng_bringup_rate``, ``unit_sif_rate``) ran out of
 time while the coverage builds and the proofs ran beside them. The
 targets one after another passed in 4,209 s on the 1.1 tree, so CI keeps
 that order until a parallel run is shown to pass with its tests' limits.
+The one full run of the side-by-side form (a clean clone, four cores, a
+machine load of 14 to 105) was stopped after about three hours with no
+summary: the three enumerator proofs reached the one-hour limit of their
+proof file, whose time also counts building the model, and the test
+lists and the 73 coverage builds (11,361 s of build time) took the rest.
 
 Mutants
 -------
