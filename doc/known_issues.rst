@@ -95,7 +95,10 @@ Proofs
   ``formal_pen_qam4`` (full proof, in CI) took 1,644 s of process time,
   ``formal_pen_bmc20_qam16`` 1,279 s and ``formal_pen_bmc12_mixed`` 383 s
   (1,538, 1,307 and 456 s in the 1.1 CI run), all passing. Their proof file
-  gives each one hour of wall time. They still run the enumerator at its
+  gives each one hour of wall time, which also counts building the model,
+  so on a heavily loaded machine they time out (and fail) before the
+  proof ends. The mutant miters now build their models outside their
+  limit, and the proofs of ``make formal`` do not yet. They still run the enumerator at its
   full size (four contexts, eight levels, 64 mask positions). Size
   parameters of ``jsd_pen`` (contexts, levels, mask positions) are in the
   RTL, but a harness at the sizes that the requirements name (Nt up to 2,
