@@ -168,9 +168,10 @@ In the mm build the block does not track bursts that were outstanding when
 reset was asserted. ``i_rst_n`` must therefore be asserted together with
 the reset of the AXI path it is attached to, which cancels every
 outstanding burst. A reset of the block alone is allowed only when it is
-idle (``STATUS.BUSY`` = 0), which firmware reaches by writing ``ABORT`` and
-waiting. In the stream build the input and output streams must be reset or
-drained with the block for the same reason.
+idle (``STATUS.BUSY`` = 0), which firmware reaches by setting
+``CTRL.ENABLE``, writing ``ABORT`` and waiting. In the stream build the
+input and output streams must be reset or drained with the block for the
+same reason.
 
 Registers
 ---------
@@ -178,12 +179,14 @@ Registers
 All registers are 32 bits at word-aligned byte addresses. Reads of
 unmapped addresses return 0 with ``PSLVERR`` = 1. Writes to unmapped
 addresses are ignored with ``PSLVERR`` = 1. Writes to read-only registers
-are ignored without error. ``PSTRB`` is honoured only in the ring window.
-Elsewhere a write with any strobe low is ignored. A register read returns
-its value at the cycle in which ``PREADY`` is high, before any update made
-in that cycle. An access completes in two or more cycles (setup and
-access phase). Ring window accesses can take extra wait states while the
-block reads a descriptor.
+are ignored without error. ``PADDR[1:0]`` are ignored at every address.
+Bits outside a register's fields read 0, and writes to them are ignored.
+``PSTRB`` is honoured only in the ring window. Elsewhere a write with any
+strobe low is ignored without error. A register read returns its value at
+the cycle in which ``PREADY`` is high, before any update made in that
+cycle. An access completes in two or more cycles (setup and access phase).
+Ring window accesses take one wait state, and more while the block reads a
+descriptor.
 
 ======  ===============  ====  ============================================
 offset  name             type  contents
@@ -198,7 +201,7 @@ offset  name             type  contents
                                [1] ``FULL``: 64 jobs rung and not retired
 0x010   ``PROD_IDX``     RW    [6:0] producer index (doorbell)
 0x014   ``CONS_IDX``     RO    [6:0] consumer index
-0x018   ``ABORT``        WO    write 1 to bit 0 to abort
+0x018   ``ABORT``        WO    write 1 to bit 0 to abort, reads 0
 0x01C   ``LAST_STAT``    RO    status word of the most recently retired job
 0x020   ``IRQ_STATUS``   W1C   [0] ``DONE``, [1] ``ERROR``, [2] ``SINGULAR``
 0x024   ``IRQ_ENABLE``   RW    same bits, reset 0
@@ -227,7 +230,7 @@ writing it. A write is taken when the new value is not behind the current
 one and leaves at most 64 entries rung, that is when (new - ``CONS_IDX``)
 mod 128 is at most 64 and not below (``PROD_IDX`` - ``CONS_IDX``) mod 128.
 Any other write is ignored with ``PSLVERR`` = 1. Writing the current value
-does nothing. ``PADDR[1:0]`` are ignored.
+does nothing.
 
 Rung jobs are launched in ring order while ``CTRL.ENABLE`` is set, one
 after another without waiting for the previous job to retire. They retire
@@ -270,12 +273,15 @@ Performance counters
 ~~~~~~~~~~~~~~~~~~~~
 
 The counters count while ``PERF_CTRL.EN`` is set and are cleared by writing
-``CLEAR``. ``CYCLES`` counts clock cycles. ``BUSY`` adds, every cycle, the
-number of engines whose issue slot in that cycle belongs to a context that
-holds a vector under search. ``PAIRS`` counts visited node pairs (a
-look-ahead probe is not a visit), and ``VECTORS`` counts released vectors.
-Engine utilization over a window is
-``BUSY / (CYCLES x NUM_ENGINES)``. Reading a ``_LO`` half captures the
+``CLEAR``. A ``PERF_CTRL`` write takes effect at the edge that completes
+it. The counters count every cycle after a write that sets ``EN``, up to
+and including the cycle of the write that clears it. ``CLEAR`` sets them to
+0 at that edge, so a count in that cycle is lost. ``CYCLES`` counts clock
+cycles. ``BUSY`` adds, every cycle, the number of engines whose issue slot
+in that cycle belongs to a context that holds a vector under search.
+``PAIRS`` counts visited node pairs (a look-ahead probe is not a visit),
+and ``VECTORS`` counts released vectors. Engine utilization over a window
+is ``BUSY / (CYCLES x NUM_ENGINES)``. Reading a ``_LO`` half captures the
 matching ``_HI`` half, so a ``_LO`` then ``_HI`` read pair is consistent.
 
 Abort
@@ -286,7 +292,9 @@ that cycle, launched or not. Each such job retires in order with
 ``ABORTED`` and moves no further data. Jobs rung by a later ``PROD_IDX``
 write run normally. A job that retires in the same cycle as the abort write
 retires with its own outcome. ``ABORT`` does not wait: firmware polls
-``STATUS.BUSY`` or ``CONS_IDX``.
+``STATUS.BUSY`` or ``CONS_IDX``. A killed job that was not launched retires
+only after its launch, so while ``CTRL.ENABLE`` is 0 such a job stays
+rung and the block does not become idle.
 
 Concurrent events
 ~~~~~~~~~~~~~~~~~
@@ -304,6 +312,9 @@ doorbell and abort                             APB is serial; the abort
                                                kills jobs rung before it
 abort while a job retires                      the retiring job keeps its
                                                outcome
+``PROD_IDX`` write in the cycle of a           checked against
+retirement                                     ``CONS_IDX`` as it stood
+                                               before the retirement
 error response for a job already killed        ignored; the first cause
                                                stays
 several errors of one job                      first one counts
@@ -435,7 +446,7 @@ kind    record       beats                                ``tuser`` [15:0]
 0       H            ceil(``nr nt``/2), words in column   g x ``reuse``
                      major order, two per beat
 1       y            ceil(``nr``/2), two words per beat   subcarrier
-2       1/σ²         1, value in [15:0]                   subcarrier
+2       1/σ²         1, value in [15:0], [31:16] ignored  subcarrier
 3       reserved
 ======  ===========  ===================================  ===============
 
@@ -445,11 +456,13 @@ malformed when a beat has the wrong kind or subcarrier for its place, or
 when ``tlast`` is set early or missing on the job's last beat. A malformed
 record kills the job with ``BUS_ERR``. The block then discards input beats
 up to and including the next beat with ``tlast``, which ends the job's
-input. A killed job's remaining input is discarded the same way, so a source
-always sends every job's input through its ``tlast`` beat, and the next job
-starts with the beat after it. A job killed before any of its input arrived
-still consumes its input through its ``tlast`` beat. Bad jobs consume no
-input.
+input. A malformed beat that carries ``tlast`` ends the discard itself. A
+killed job's remaining input is discarded the same way, so a source always
+sends every job's input through its ``tlast`` beat, and the next job starts
+with the beat after it. A job killed before any of its input arrived still
+consumes its input through its ``tlast`` beat. Bad jobs consume no input.
+The input port may accept up to two beats of a job before the job is
+launched.
 
 The output of a job is one packet of its records in subcarrier order,
 packed densely into 8-byte beats with byte 0 in ``tdata[7:0]``. ``tkeep``
@@ -771,18 +784,20 @@ Ordering and timing
   leaves before any vector of the next job. Every dispatched vector leaves
   exactly once.
 * A vector leaves within 4 x ``budget`` + 64 cycles of its dispatch. The
-  bound holds for bounded budgets while the output path accepts data at
-  least three cycles in four, which is the rate the block assumes when it
-  admits a vector (16-byte write beats in the mm build, 8-byte output beats
-  in the stream build). In the mm build a cycle in which a write response
-  is held counts as a cycle in which the output path does not accept data,
-  because the end of a bad or killed job waits behind the responses of the
-  write bursts ahead of it. A vector is dispatched only when its bound can be
-  met, so the cycle of each dispatch is not fixed. Vectors with an
-  unbounded budget have no bound, and neither have the vectors of a killed
-  job. Those are dropped and leave in order behind the vectors ahead of
-  them, so a vector of a killed job that is traced after the kill can
-  leave later than its bound.
+  bound holds for bounded budgets while the output path accepts data in at
+  least three of every four consecutive cycles, which is the rate the block
+  assumes when it admits a vector (16-byte write beats in the mm build,
+  8-byte output beats in the stream build). In the mm build a cycle in
+  which a write response is held counts as a cycle in which the output path
+  does not accept data, because the end of a bad or killed job waits behind
+  the responses of the write bursts ahead of it. A write response is held
+  in each cycle more than 16 cycles after the last data beat of its burst
+  was accepted, until the response is accepted. A vector is dispatched only
+  when its bound can be met, so the cycle of each dispatch is not fixed.
+  Vectors with an unbounded budget have no bound, and neither have the
+  vectors of a killed job. Those are dropped and leave in order behind the
+  vectors ahead of them, so a vector of a killed job that is traced after
+  the kill can leave later than its bound.
 * An mm job retires when every output write it issued has its response and
   its last vector has left. A stream job retires when its last output beat
   (the ``tlast`` beat) has been accepted, or when its last vector has left
@@ -801,6 +816,11 @@ the mm build, write bursts whose address was already sent are completed
 with ``WSTRB`` = 0 for the beats not yet sent, and the job retires only
 after all of its write responses. Later jobs are not affected and produce
 their normal results.
+
+A kill takes effect within two cycles of the ``ABORT`` write or of the
+error response. From then on the job starts no read or write burst and
+presents no write beat with a strobe set and no output data beat. A
+transfer already presented completes as its protocol requires.
 
 * An AXI read or write response of SLVERR or DECERR kills its job with
   ``BUS_ERR``. A response for a job already killed is ignored.

@@ -1998,14 +1998,8 @@ Specification notes
 The testbench takes these readings where the specification leaves a
 choice:
 
-* A malformed beat that carries ``tlast`` ends the discard itself, so a
-  ``tlast`` set early ends the job's input at that beat.
 * A killed job may retire before its null beat is taken. The null beat is
   only required before the end of the test.
 * A killed job may retire before the rest of its input has been
   discarded. The discard is only required to finish before the end of the
   test.
-* The block may or may not take input beats of a job before the job is
-  launched.
-* The bits [31:16] of a 1/σ² record are sent as 0, since the specification
-  gives only [15:0] for it.
