@@ -47,15 +47,13 @@ module jsd_sif_out
   assign dead = i_job_valid && i_dead[i_job.job];
 
   // BEAT OUT
-  // Beats pass a register slice, which keeps the port's ready off the chunk
-  // path. A job's retirement follows its last beat through the slice as an
-  // item of its own, so the next job's chunks need not wait for the port.
+  // Beats pass a two-entry register slice, which keeps the port's ready off
+  // the chunk path. A job's retirement follows its last beat through the
+  // slice as an item of its own, so the next job's chunks need not wait for
+  // the port.
   logic           obeat_ready;
   logic           obeat_push;
   jsd_sif_obeat_t obeat;
-  logic           tail_valid;
-  logic           tail_pop;
-  jsd_sif_obeat_t tail;
   logic           emit;
   logic           emit_last;
   logic           end_push;
@@ -82,25 +80,65 @@ module jsd_sif_out
     end
   end
 
-  jsd_skid #(
-      .WIDTH($bits(jsd_sif_obeat_t))
-  ) u_out_skid (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_push_valid(obeat_push),
-      .o_push_ready(obeat_ready),
-      .i_push_data (obeat),
-      .o_pop_valid (tail_valid),
-      .i_pop_ready (tail_pop),
-      .o_pop_data  (tail)
-  );
+  // OUTPUT SLICE
+  // The tail entry is presented and the stage entry waits behind it. A
+  // staged data beat whose job is dead when it moves up is presented as the
+  // null beat instead, since it was never presented before the kill. Such a
+  // beat always belongs to the current job, because the job's end cannot be
+  // taken while the stage is full.
+  jsd_sif_obeat_t tail_r;
+  logic           tail_valid_r;
+  jsd_sif_obeat_t stage_r;
+  logic           stage_valid_r;
+  jsd_sif_obeat_t tail_nxt;
+  logic           tail_free;
+  logic           tail_load;
+  logic           tail_pop;
+  logic           stage_dead;
+  logic           stage_nulled;
 
-  assign tail_pop        = tail_valid && (i_m_axis_tready || !tail.beat);
-  assign o_m_axis_tvalid = tail_valid && tail.beat && i_rst_n;
-  assign o_m_axis_tdata  = tail.data;
-  assign o_m_axis_tkeep  = tail.keep;
-  assign o_m_axis_tuser  = tail.job;
-  assign o_m_axis_tlast  = tail.last;
+  assign obeat_ready  = !stage_valid_r;
+  assign tail_pop     = tail_valid_r && (i_m_axis_tready || !tail_r.beat);
+  assign tail_free    = !tail_valid_r || tail_pop;
+  assign tail_load    = tail_free && (stage_valid_r || obeat_push);
+  assign stage_dead   = stage_r.beat && !stage_r.retire && dead;
+  assign stage_nulled = tail_free && stage_valid_r && stage_dead;
+
+  always_comb begin
+    tail_nxt = stage_valid_r ? stage_r : obeat;
+    if (stage_valid_r && stage_dead) begin
+      tail_nxt.data = '0;
+      tail_nxt.keep = '0;
+      tail_nxt.last = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tail_valid_r  <= 1'b0;
+      stage_valid_r <= 1'b0;
+    end else if (tail_free) begin
+      tail_valid_r  <= tail_load;
+      stage_valid_r <= 1'b0;
+    end else if (obeat_push) begin
+      stage_valid_r <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (tail_load) begin
+      tail_r <= tail_nxt;
+    end
+    if (!tail_free && obeat_push) begin
+      stage_r <= obeat;
+    end
+  end
+
+  assign o_m_axis_tvalid = tail_valid_r && tail_r.beat && i_rst_n;
+  assign o_m_axis_tdata  = tail_r.data;
+  assign o_m_axis_tkeep  = tail_r.keep;
+  assign o_m_axis_tuser  = tail_r.job;
+  assign o_m_axis_tlast  = tail_r.last;
 
   // CHUNKS
   // A queue takes chunks at one per cycle, as the reorder buffer's release
@@ -208,7 +246,7 @@ module jsd_sif_out
         if (emit) begin
           started_r <= 1'b1;
         end
-        if (emit && emit_last) begin
+        if ((emit && emit_last) || stage_nulled) begin
           closed_r <= 1'b1;
         end
         if (data_take && chunk.vec_last) begin
@@ -226,13 +264,13 @@ module jsd_sif_out
     if (!i_rst_n) begin
       retire_valid_r <= 1'b0;
     end else begin
-      retire_valid_r <= tail_pop && tail.retire;
+      retire_valid_r <= tail_pop && tail_r.retire;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (tail_pop) begin
-      retire_job_r <= tail.job;
+      retire_job_r <= tail_r.job;
     end
   end
 
@@ -289,6 +327,22 @@ module jsd_sif_out
 
   a_retire_item_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(emit && end_push));
+
+  a_push_when_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) obeat_push |-> obeat_ready);
+
+  a_stage_behind_tail :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stage_valid_r |-> tail_valid_r);
+
+  a_staged_beat_of_job :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      stage_valid_r && stage_r.beat && !stage_r.retire |-> i_job_valid && stage_r.job == i_job.job);
+
+  // A beat that moves up after its job is seen dead goes out as the null beat
+  a_dead_beat_null :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      tail_load && tail_nxt.beat && i_dead[tail_nxt.job]
+      |=> o_m_axis_tvalid && o_m_axis_tkeep == '0 && o_m_axis_tdata == '0 && o_m_axis_tlast);
 `endif
 
 endmodule
