@@ -235,6 +235,9 @@ $(call unit_test,unit_sif_malformed,sif,MODE=1)
 $(call unit_test,unit_sif_abort,sif,MODE=2)
 $(call unit_test,unit_sif_rate,sif,MODE=3)
 $(call unit_test,unit_sif_reset,sif,MODE=4)
+# Kills with the output held: the first beat waits and the next one, or the
+# tlast beat, is staged behind it, and kills between packets
+$(call unit_test,unit_sif_staged_kill,sif,MODE=5 READY_PERCENT=100 VALID_PERCENT=100)
 
 # CHECKERS OF THE FORMAL PROPERTIES IN SIMULATION
 DV_FORMAL_ENG_FLOW_BIND := dv/formal/jsd_eng_flow.sv dv/formal/jsd_eng_flow_bind.sv

@@ -3,7 +3,7 @@
 module jsd_sif_tb
   import jsd_pkg::*;
 #(
-    parameter int MODE = 0,  // 0 mixed, 1 malformed, 2 abort, 3 rate, 4 reset
+    parameter int MODE = 0,  // 0 mixed, 1 malformed, 2 abort, 3 rate, 4 reset, 5 staged kills
     parameter int JOBS = 40,
     parameter int READY_PERCENT = 75,
     parameter int VALID_PERCENT = 80,
@@ -17,6 +17,7 @@ module jsd_sif_tb
   localparam int MODE_ABORT = 2;
   localparam int MODE_RATE = 3;
   localparam int MODE_RESET = 4;
+  localparam int MODE_STAGED_KILL = 5;
 
   // RUN-TIME SETTINGS
   // A plusarg of the same name overrides each parameter below, so that the
@@ -161,6 +162,7 @@ module jsd_sif_tb
   localparam int KILL_MID_INPUT = 2;
   localparam int KILL_MID_OUTPUT = 3;
   localparam int KILL_AFTER_INPUT = 4;
+  localparam int KILL_ON_REQUEST = 5;
 
   typedef struct {
     bit          bad;
@@ -349,6 +351,27 @@ module jsd_sif_tb
     end
   endfunction
 
+  // STAGED KILL JOBS
+  // Each killed job is killed by the directed sequence, with the output held:
+  // 0 with its first beat waiting and the next data beat staged, 1 with its
+  // first beat waiting and its tlast beat staged, 3 behind the waiting tlast
+  // beat of job 2, and 4 with its own tlast beat waiting.
+  localparam int STAGED_KILL_JOBS = 6;
+
+  function automatic job_t staged_kill_job(input int n);
+    job_t j;
+    case (n)
+      0: j = fixed_job(2, 2, 2, 1'b0, 1'b0, 24, 2);
+      1: j = fixed_job(4, 4, 2, 1'b0, 1'b0, 1, 1);
+      2, 4: j = fixed_job(1, 1, 1, 1'b1, 1'b0, 1, 1);
+      3: j = fixed_job(2, 2, 2, 1'b0, 1'b0, 6, 2);
+      default: j = fixed_job(2, 2, 2, 1'b0, 1'b0, 5, 1);
+    endcase
+    j.bad = 1'b0;
+    if (n != 2 && n != 5) j.kill_mode = KILL_ON_REQUEST;
+    return j;
+  endfunction
+
   // JOB LIST
   task automatic build_jobs(input int count);
     job_t j;
@@ -372,6 +395,9 @@ module jsd_sif_tb
           j.kill_mode = n % 5;
           j.kill_beat = $urandom_range(0, 6);
         end
+        MODE_STAGED_KILL: begin
+          j = staged_kill_job(n);
+        end
         default: begin
           j = random_job();
           j.bad = chance(10);
@@ -390,6 +416,9 @@ module jsd_sif_tb
   int retired;
   int serial_of_ring[RING_DEPTH];
   bit killed_job[int];
+  bit kill_request[int];  // kills of the directed sequence
+  int kill_seen_at[int];  // cycle in which the sink side first sampled the killed bit
+  int beats_out[int];  // beats of each job taken, null beats included
   bit bus_err_seen[int];
   int slot_job[int];  // serial of each granted slot, -1 when free
   int slot_group[int];
@@ -416,6 +445,9 @@ module jsd_sif_tb
     retired = 0;
     foreach (serial_of_ring[e]) serial_of_ring[e] = -1;
     killed_job.delete();
+    kill_request.delete();
+    kill_seen_at.delete();
+    beats_out.delete();
     bus_err_seen.delete();
     for (int s = 0; s < slots; s++) begin
       slot_job[s] = -1;
@@ -501,6 +533,7 @@ module jsd_sif_tb
           KILL_MID_OUTPUT:
           hit = out_bytes_seen.exists(s) && out_bytes_seen[s] > 0 && !out_closed.exists(s);
           KILL_AFTER_INPUT: hit = in_taken.exists(s) && in_taken[s] == input_beats[s];
+          KILL_ON_REQUEST: hit = kill_request.exists(s);
           default: hit = 1'b0;
         endcase
         if (hit && !killed_job.exists(s) && !(s < launched && serial_of_ring[ring_of(s)] != s)) begin
@@ -800,8 +833,12 @@ module jsd_sif_tb
   end
 
   // STREAM SINK
+  // While step_packets is set, the sink holds its ready low after every
+  // tlast beat until the directed sequence clears sink_hold.
   int null_closes = 0;
   int killed_silent = 0;
+  bit sink_hold = 1'b0;
+  bit step_packets = 1'b0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -838,6 +875,7 @@ module jsd_sif_tb
           check((m_tkeep & (m_tkeep + 8'd1)) == 8'h00, $sformatf(
                 "job %0d tkeep %b is not low bytes", s, m_tkeep));
           out_bytes_seen[s] = seen + kept;
+          beats_out[s] = beats_out.exists(s) ? beats_out[s] + 1 : 1;
           if (m_tkeep == 8'h00) begin
             check(m_tlast && seen > 0 && killed_job.exists(s), $sformatf(
                   "empty beat of job %0d that is not a kill close", s));
@@ -850,6 +888,7 @@ module jsd_sif_tb
           if (m_tlast) begin
             out_closed[s] = 1'b1;
             out_serial++;
+            if (step_packets) sink_hold = 1'b1;
           end
           if (s == 0) begin
             if (rate_out_beats == 0) rate_first_out = cycle;
@@ -858,7 +897,33 @@ module jsd_sif_tb
           end
         end
       end
-      m_tready <= full_rate || chance(ready_percent);
+      m_tready <= !sink_hold && (full_rate || chance(ready_percent));
+    end
+  end
+
+  // KILLED OUTPUT
+  // The killed bits reach the egress through one register, so a beat first
+  // presented in the cycle after a kill is sampled may still carry data. From
+  // the next cycle on, a newly presented beat of the job is the null beat.
+  bit out_held = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      out_held = 1'b0;
+    end else begin
+      for (int e = 0; e < RING_DEPTH; e++) begin
+        automatic int s = serial_of_ring[e];
+        if (killed[e] && s >= 0 && !kill_seen_at.exists(s)) kill_seen_at[s] = cycle;
+      end
+      if (m_tvalid && !out_held) begin
+        automatic int s = serial_of_ring[m_tuser];
+        if (s >= 0 && kill_seen_at.exists(s) && cycle >= kill_seen_at[s] + 2) begin
+          check(m_tkeep == 8'h00 && m_tlast, $sformatf(
+                "data beat of job %0d first presented %0d cycles after its kill was seen", s,
+                cycle - kill_seen_at[s]));
+        end
+      end
+      out_held = m_tvalid && !m_tready;
     end
   end
 
@@ -920,10 +985,77 @@ module jsd_sif_tb
     end
   endtask
 
+  // DIRECTED KILLS
+  task automatic wait_presented(input int serial);
+    int start;
+    start = cycle;
+    while (!(m_tvalid && m_tuser == JOB_W'(ring_of(serial)))) begin
+      @(posedge clk);
+      if (cycle - start > 20000) begin
+        check(1'b0, $sformatf("watchdog: no beat of job %0d presented", serial));
+        return;
+      end
+    end
+  endtask
+
+  // The egress gets 16 cycles to stage what it can behind the waiting beat.
+  task automatic kill_held(input int serial, input int retire_count);
+    int start;
+    repeat (16) @(posedge clk);
+    check(m_tvalid && !m_tready, $sformatf("no beat waits when job %0d is killed", serial));
+    kill_request[serial] = 1'b1;
+    repeat (4) @(posedge clk);
+    sink_hold = 1'b0;
+    start = cycle;
+    while (retired < retire_count) begin
+      @(posedge clk);
+      if (cycle - start > 20000) begin
+        check(1'b0, $sformatf("watchdog: %0d of %0d jobs retired", retired, retire_count));
+        return;
+      end
+    end
+  endtask
+
+  task automatic staged_kills();
+    wait_presented(0);
+    kill_held(0, 1);
+    wait_presented(1);
+    kill_held(1, 2);
+    wait_presented(2);
+    kill_held(3, 4);
+    wait_presented(4);
+    kill_held(4, 5);
+    step_packets = 1'b0;
+    sink_hold = 1'b0;
+  endtask
+
+  // Waiting beat and null beat for jobs 0 and 1, whole packets of jobs 2
+  // and 4 with no null beat, and nothing of job 3
+  function automatic void check_staged_kills();
+    for (int s = 0; s < 2; s++) begin
+      check(beats_out.exists(s) && beats_out[s] == 2 && out_null_close.exists(s), $sformatf(
+            "job %0d sent %0d beats, expected its waiting beat and the null beat", s,
+            beats_out.exists(s) ? beats_out[s] : 0));
+    end
+    for (int s = 2; s <= 4; s += 2) begin
+      check(beats_out.exists(s) && beats_out[s] == 1 && out_closed.exists(s)
+            && !out_null_close.exists(s), $sformatf(
+            "job %0d sent %0d beats, expected its one tlast beat", s,
+            beats_out.exists(s) ? beats_out[s] : 0));
+    end
+    check(!beats_out.exists(3), "job 3, killed before its first beat, sent a beat");
+    check(beats_out.exists(5) && beats_out[5] == 5 && !killed_job.exists(5), $sformatf(
+          "job 5 sent %0d of 5 beats", beats_out.exists(5) ? beats_out[5] : 0));
+  endfunction
+
   initial begin
     // Reset alone, with traffic offered on both sides
     phase = 0;
-    start_phase(mode == MODE_RATE ? 3 : JOBS);
+    start_phase(mode == MODE_RATE ? 3 : mode == MODE_STAGED_KILL ? STAGED_KILL_JOBS : JOBS);
+    if (mode == MODE_STAGED_KILL) begin
+      sink_hold = 1'b1;
+      step_packets = 1'b1;
+    end
     rst_n = 1'b0;
     repeat (mode == MODE_RESET ? 30 : 5) @(posedge clk);
     rst_n <= 1'b1;
@@ -958,12 +1090,19 @@ module jsd_sif_tb
       check(src_index == 1, "the first beat after reset was not taken");
     end
 
+    if (mode == MODE_STAGED_KILL) begin
+      staged_kills();
+    end
+
     wait_done(MAX_CYCLES);
 
     // COVER
     if (mode == MODE_ABORT) begin
       check(null_closes > 0, "no killed packet was closed by an empty beat");
       check(killed_silent > 0, "no killed job went without output");
+    end
+    if (mode == MODE_STAGED_KILL) begin
+      check_staged_kills();
     end
     if (mode == MODE_MALFORMED) begin
       for (int k = 1; k < KIND_COUNT; k++) begin
