@@ -485,6 +485,8 @@ module jsd_dma_tb
   bit w_err_seen[int];  // an error write response was taken
   int w_err_gap = 0;  // cycles from the job's last W beat to its error response
   int writes_outstanding = 0;
+  int kill_seen_at[int];  // cycle in which the killed bit of a job was first sampled
+  bit w_held = 1'b0;
 
   always @(negedge clk) begin
     awready <= rst_n && chance(ready_percent);
@@ -508,6 +510,20 @@ module jsd_dma_tb
       check(writes_outstanding <= 16, "more than 16 write bursts outstanding");
       if (b.job >= 0) b_pending[b.job]++;
     end
+    // The killed bits reach the write engine through one register, so a W
+    // beat first presented in the cycle after a kill is sampled may still
+    // have strobes set. From the next cycle on, every new beat of the job has
+    // none.
+    for (int e = 0; e < RING_DEPTH; e++) begin
+      if (rst_n && killed[e] && !kill_seen_at.exists(e)) kill_seen_at[e] = cycle;
+    end
+    if (rst_n && wvalid && !w_held && aw_q.size() != 0 && kill_seen_at.exists(aw_q[0].job)
+        && cycle >= kill_seen_at[aw_q[0].job] + 2) begin
+      check(wstrb == '0, $sformatf(
+            "W beat of job %0d with strobes set first presented %0d cycles after its kill", aw_q[0]
+            .job, cycle - kill_seen_at[aw_q[0].job]));
+    end
+    w_held = rst_n && wvalid && !wready;
     if (rst_n && wvalid && wready) begin
       check(aw_q.size() != 0, "W beat before its address");
       if (aw_q.size() != 0) begin
@@ -757,6 +773,7 @@ module jsd_dma_tb
       end
       retired.push_back(jb);
       killed[jb] <= 1'b0;
+      kill_seen_at.delete(jb);
     end
     if (rst_n && bus_err_valid) begin
       dead[bus_err_job] = 1'b1;
@@ -777,6 +794,7 @@ module jsd_dma_tb
     retired.delete();
     reads_of_job.delete();
     killed = '0;
+    kill_seen_at.delete();
   endtask
 
   // SCENARIOS
