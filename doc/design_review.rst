@@ -925,8 +925,8 @@ Data mover, stream build
      - ``hout_valid_r``
      - guarded
    * - ``jsd_sif_out``
-     - ``buf_r``; ``retire_job_r``
-     - ``count_r``; ``retire_valid_r``
+     - ``buf_r``; ``tail_r``, ``stage_r``; ``retire_job_r``
+     - ``count_r``; ``tail_valid_r``, ``stage_valid_r``; ``retire_valid_r``
      - guarded
 
 Channel store and QR

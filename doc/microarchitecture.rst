@@ -317,13 +317,16 @@ in launch order, each with its own pointer.
   only after the y records of the group before it have been taken in, so
   without the queue the input would stall for most of the QR latency.
 * ``jsd_sif_out`` queues up to 16 chunks and packs them into 8-byte beats
-  through a 24-byte buffer and a register slice. The queue takes a chunk
-  per cycle, as the admission's release model expects, although a 16-byte
-  chunk needs two beats at the port. It counts records, so the beat that
-  ends the job's last record carries ``tlast``. The end chunk of a job
-  puts a retirement item into the slice behind the job's last beat, and the
-  job retires in the cycle after that item leaves, so once its last beat
-  has been accepted. The next job's chunks do not wait for it.
+  through a 24-byte buffer and a two-entry register slice, whose tail
+  entry is presented at the port while the other waits behind it. The
+  queue takes a chunk per cycle, as the admission's release model
+  expects, although a 16-byte chunk needs two beats at the port. It
+  counts records, so the beat that ends the job's last record carries
+  ``tlast``. The end chunk of a job puts a retirement item into the slice
+  behind the job's last beat, and the job retires in the cycle after that
+  item leaves, so once its last beat has been accepted. A retirement item
+  leaves the tail entry in the cycle it arrives there, and the next job's
+  chunks do not wait for it.
 
 Both streams move one beat per cycle when nothing stalls. The ingress
 needs a granted slot for H beats and a free output register for the beat
@@ -347,11 +350,25 @@ Kills in the stream build work as follows:
   while the count is not zero, discards beats through ``tlast`` before it
   parses the next job. A malformed beat with ``tlast`` ends its packet
   itself and adds nothing to the count. Bad jobs owe no packet.
-* The egress drops the buffered bytes and the chunks of a killed job. At
-  the job's end chunk it sends one beat with ``tkeep`` 0 and ``tlast`` if
-  a beat of the job has gone out and its ``tlast`` has not. A killed job
-  can therefore leave a packet that is a correct prefix of its records,
-  closed by that beat.
+* The egress drops the buffered bytes and the chunks of a killed job. A
+  beat already presented stays at the port until it is accepted. A data
+  beat staged behind it is presented as the null beat (``tkeep`` 0,
+  ``tdata`` 0, ``tlast``) if its job is dead when it moves up, and that
+  beat closes the packet. Otherwise, at the job's end chunk the egress
+  sends the null beat if a beat of the job has entered the slice and its
+  ``tlast`` beat has not. A job's first beat always enters the tail
+  entry, so a killed job leaves either no packet or a correct prefix of
+  its records closed by exactly one ``tlast`` beat.
+* The killed bits from ``jsd_csr`` arrive one cycle after the ``ABORT``
+  write and are registered in ``jsd_sif``, so the egress sees an abort two
+  cycles after the cycle of the write. A data beat of the job can be newly
+  presented up to that second cycle, and from the third cycle on only the
+  null beat. A malformed beat makes its job dead to the egress in the cycle
+  after the ingress checks it, so from the second cycle after the check
+  only the null beat is newly presented. ``unit_sif_staged_kill`` kills
+  jobs with a beat waiting and the next data beat or the ``tlast`` beat
+  staged, and every ``unit_sif`` test checks that no data beat of a killed
+  job is newly presented from the second cycle after the killed bit.
 
 Admission
 ---------
