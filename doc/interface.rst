@@ -818,9 +818,10 @@ after all of its write responses. Later jobs are not affected and produce
 their normal results.
 
 A kill takes effect within two cycles of the ``ABORT`` write or of the
-error response. From then on the job starts no read or write burst and
-presents no write beat with a strobe set and no output data beat. A
-transfer already presented completes as its protocol requires.
+error response. From the third cycle after the one in which the write
+completes or the response is accepted, the job starts no read or write
+burst and presents no write beat with a strobe set and no output data
+beat. A transfer already presented completes as its protocol requires.
 
 * An AXI read or write response of SLVERR or DECERR kills its job with
   ``BUS_ERR``. A response for a job already killed is ignored.
