@@ -110,6 +110,7 @@ module jsd_hbuf
   logic [ NUM_SLOTS-1:0]              busy_r;
   logic [ NUM_SLOTS-1:0]              ready_r;
   logic [ NUM_SLOTS-1:0][COUNT_W-1:0] refs_r;
+  logic [ NUM_SLOTS-1:0]              qh_owed_r;  // group's Q^H request not yet answered
   logic [ NUM_SLOTS-1:0][  JOB_W-1:0] job_r;
   logic [ NUM_SLOTS-1:0][   NT_W-1:0] nt_r;
   logic [ NUM_SLOTS-1:0][   NT_W-1:0] nr_r;
@@ -373,12 +374,15 @@ module jsd_hbuf
   logic [NUM_SLOTS-1:0] job_free;
   logic [NUM_SLOTS-1:0] slot_free;
 
-  // A slot is freed by its count only after its matrix is written, so a
-  // killed job's references, dropped early, never free a slot whose matrix
-  // is still in staging or in the QR.
+  // A slot is freed by its count only after its matrix is written and its
+  // group's Q^H request is answered. A killed vector drops its reference
+  // without a read, so the count alone can reach zero while the matrix is
+  // still in staging or in the QR, or while the Q^H request waits in
+  // jsd_qhy or here. A group killed before it requested keeps its slot until
+  // the job end.
   always_comb begin
     for (int s = 0; s < NUM_SLOTS; s++) begin
-      ref_free[s] = busy_r[s] && ready_r[s] && refs_r[s] == '0;
+      ref_free[s] = busy_r[s] && ready_r[s] && refs_r[s] == '0 && !qh_owed_r[s];
       job_free[s] = jobend_exec && busy_r[s] && job_r[s] == jobend_job_r;
     end
   end
@@ -421,6 +425,11 @@ module jsd_hbuf
         refs_r[s] <= i_alloc.nvec;
       end else if (rq_pop && rq.slot == SLOT_W'(s)) begin
         refs_r[s] <= refs_r[s] - 1'b1;
+      end
+      if (alloc_onehot[s]) begin
+        qh_owed_r[s] <= 1'b1;
+      end else if (q_read && qh_slot_r == SLOT_W'(s)) begin
+        qh_owed_r[s] <= 1'b0;
       end
     end
     if (qout_write) begin
@@ -509,7 +518,14 @@ module jsd_hbuf
 
   a_qhreq_slot_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_qhreq_valid && o_qhreq_ready |-> busy_r[i_qhreq_slot]);
+      i_qhreq_valid && o_qhreq_ready |-> busy_r[i_qhreq_slot] && qh_owed_r[i_qhreq_slot]);
+
+  a_qhreq_waiting_slot_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_qhreq_valid |-> busy_r[i_qhreq_slot]);
+
+  a_qh_pending_slot_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      qh_pend_r |-> busy_r[qh_slot_r] && qh_owed_r[qh_slot_r]);
 
   a_marker_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
