@@ -87,6 +87,7 @@ $(call unit_test,unit_hbuf_slow_qr,hbuf,READY_PERCENT=30 QR_LATENCY=200)
 $(call unit_test,unit_hbuf_kills,hbuf,KILL_PERCENT=80)
 $(call unit_test,unit_hbuf_reset,hbuf,RESET_AT=700)
 $(call unit_test,unit_hbuf_backpressure,hbuf,READY_PERCENT=30)
+$(call unit_test,unit_hbuf_qh_held,hbuf,SCENARIO=1)
 $(call unit_test,unit_disp,disp,SCENARIO=0)
 $(call unit_test,unit_disp_stream,disp,SCENARIO=0 READY_PERCENT=100)
 $(call unit_test,unit_disp_burst,disp,SCENARIO=1)
@@ -257,6 +258,7 @@ $(call sim_test_rule,sva_eng_lookahead,jsd_eng_tb,,$$(call dv_unit_sources,pen|l
 $(call case_dir_test,sva_rob,rob,--jobs 14,+full=1,$$(DV_FORMAL_ROB_BIND))
 $(call unit_test,sva_disp,disp,SCENARIO=0 CONTEXTS_USED=2,$$(DV_FORMAL_DISP_BIND))
 $(call unit_test,sva_hbuf,hbuf,KILL_PERCENT=50,$$(DV_FORMAL_HBUF_BIND))
+$(call unit_test,sva_hbuf_qh_held,hbuf,SCENARIO=1,$$(DV_FORMAL_HBUF_BIND))
 $(call unit_test,sva_csr,csr,,$$(DV_FORMAL_CSR_BIND))
 
 # TOP-LEVEL TESTBENCHES

@@ -7,7 +7,8 @@ module jsd_hbuf_tb
     parameter int READY_PERCENT = 75,
     parameter int QR_LATENCY    = 40,
     parameter int MAX_CYCLES    = 200000,
-    parameter int RESET_AT      = 0        // cycle of a reset in mid-traffic, 0 for none
+    parameter int RESET_AT      = 0,       // cycle of a reset in mid-traffic, 0 for none
+    parameter int SCENARIO      = 0        // 0 random jobs, 1 killed group with its Q^H request held
 );
 
   // RUN-TIME SETTINGS
@@ -22,6 +23,7 @@ module jsd_hbuf_tb
   int ready_percent = plusarg_setting("READY_PERCENT", READY_PERCENT);
   int qr_latency = plusarg_setting("QR_LATENCY", QR_LATENCY);
   int reset_at = plusarg_setting("RESET_AT", RESET_AT);
+  int scenario = plusarg_setting("SCENARIO", SCENARIO);
 
   logic clk;
   logic rst_n = 1'b0;
@@ -474,6 +476,211 @@ module jsd_hbuf_tb
         end
       end
 
+  // KILLED GROUP WITH ITS Q^H REQUEST HELD
+  // Job 1 takes every slot with one-beat matrices. The Q^H request of its
+  // first group waits in the store and that of its second group at the
+  // port, while the QR writes all 64 matrices on consecutive cycles, which
+  // leaves the store no cycle to answer. In that run the job is killed and
+  // the vectors of both groups drop their references without a read. Job 2
+  // waits for a slot throughout, so a slot freed too early is granted to it.
+  localparam int HOLD_JOB = 1;
+  localparam int NEXT_JOB = 2;
+
+  task automatic allocate(group_c g);
+    gap(ready_percent);
+    alloc_valid = 1'b1;
+    alloc = '{job: JOB_W'(g.job), nt: NT_W'(g.nt), nr: NT_W'(g.nr), nvec: REUSE_W'(g.nvec)};
+    #1;
+    while (!alloc_ready) begin
+      @(negedge clk);
+      #1;
+    end
+    g.slot = int'(alloc_slot);
+    @(negedge clk);
+    alloc_valid = 1'b0;
+  endtask
+
+  task automatic send_matrix(group_c g);
+    jsd_hbeat_t beat;
+    beat      = '0;
+    beat.job  = JOB_W'(g.job);
+    beat.slot = SLOT_W'(g.slot);
+    beat.last = 1'b1;
+    for (int w = 0; w < 4; w++) beat.data[w] = $urandom();
+    g.beats.push_back(beat.data);
+    qr_expect.push_back(g);
+    send_beat(beat);
+  endtask
+
+  task automatic send_marker(int job);
+    group_c     marker;
+    jsd_hbeat_t beat;
+    marker     = new();
+    marker.job = job;
+    marker.eoj = 1'b1;
+    qr_expect.push_back(marker);
+    beat     = '0;
+    beat.job = JOB_W'(job);
+    beat.eoj = 1'b1;
+    send_beat(beat);
+  endtask
+
+  task automatic qh_request(int slot);
+    qhreq_valid = 1'b1;
+    qhreq_slot  = SLOT_W'(slot);
+    #1;
+    while (!qhreq_ready) begin
+      @(negedge clk);
+      #1;
+    end
+    @(negedge clk);
+    qhreq_valid = 1'b0;
+  endtask
+
+  task automatic r_request(int slot, bit read);
+    rreq_valid = 1'b1;
+    rreq.slot  = SLOT_W'(slot);
+    rreq.read  = read;
+    #1;
+    while (!rreq_ready) begin
+      @(negedge clk);
+      #1;
+    end
+    @(negedge clk);
+    rreq_valid = 1'b0;
+  endtask
+
+  task automatic job_end(int job);
+    jobend_valid = 1'b1;
+    jobend_job   = JOB_W'(job);
+    #1;
+    while (!jobend_ready) begin
+      @(negedge clk);
+      #1;
+    end
+    @(negedge clk);
+    jobend_valid = 1'b0;
+    while (!jobend_done_valid) @(negedge clk);
+    if (jobend_done_job != JOB_W'(job)) fail("job end done for the wrong job");
+    jobends++;
+    @(negedge clk);
+    killed[job] = 1'b0;
+  endtask
+
+  // Results leave the QR stub one per cycle, with the kill after the
+  // second one has been taken.
+  task automatic qr_burst(ref bit kill_now);
+    group_c g;
+    int     taken;
+    wait (qr_pipe.size() == NUM_SLOTS + 1);
+    taken = 0;
+    while (qr_pipe.size() != 0) begin
+      g = qr_pipe.pop_front();
+      qout = '0;
+      qout.job = JOB_W'(g.job);
+      qout.eoj = g.eoj;
+      if (!g.eoj) begin
+        make_result(g);
+        qout.slot = SLOT_W'(g.slot);
+        qout.rs   = g.rs;
+        qout.qs   = g.qs;
+      end
+      qout_valid = 1'b1;
+      #1;
+      while (!qout_ready) begin
+        @(negedge clk);
+        #1;
+      end
+      @(negedge clk);
+      taken++;
+      if (taken == 2) kill_now = 1'b1;
+    end
+    qout_valid = 1'b0;
+  endtask
+
+  task automatic qh_hold_scenario();
+    group_c held [NUM_SLOTS];
+    group_c next_group;
+    bit     kill_now;
+    int     answers;
+
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      held[s]      = new();
+      held[s].job  = HOLD_JOB;
+      held[s].nt   = 1;
+      held[s].nr   = 1;
+      held[s].nvec = s == 1 ? 2 : 1;
+      allocate(held[s]);
+      send_matrix(held[s]);
+    end
+    send_marker(HOLD_JOB);
+    qh_request(held[0].slot);
+
+    next_group      = new();
+    next_group.job  = NEXT_JOB;
+    next_group.nt   = 1;
+    next_group.nr   = 1;
+    next_group.nvec = 1;
+    kill_now        = 1'b0;
+    answers         = 0;
+    fork
+      qh_request(held[1].slot);
+      allocate(next_group);
+      qr_burst(kill_now);
+      begin
+        wait (kill_now);
+        killed[HOLD_JOB] = 1'b1;
+        killed_jobs++;
+        r_request(held[0].slot, 1'b0);
+        r_request(held[1].slot, 1'b0);
+        r_request(held[1].slot, 1'b0);
+        drops_sent += 3;
+      end
+      while (answers < 2) begin
+        @(negedge clk);
+        qhrsp_ready = 1'b1;
+        #1;
+        if (qhrsp_valid) answers++;
+      end
+    join
+    @(negedge clk);
+    qhrsp_ready = 1'b0;
+    $display("job %0d granted slot %0d", NEXT_JOB, next_group.slot);
+
+    // the killed job ends and the next one runs normally
+    fork
+      qr_out_stub();
+    join_none
+    send_matrix(next_group);
+    send_marker(NEXT_JOB);
+    job_end(HOLD_JOB);
+    qh_request(next_group.slot);
+    qhrsp_ready = 1'b1;
+    #1;
+    while (!qhrsp_valid) begin
+      @(negedge clk);
+      #1;
+    end
+    if (!next_group.has_result) fail("Q^H of the next job answered before its QR result");
+    else if (qhrsp != next_group.qs) fail("Q^H of the next job wrong");
+    qh_checked++;
+    @(negedge clk);
+    qhrsp_ready = 1'b0;
+    r_request(next_group.slot, 1'b1);
+    rrsp_ready = 1'b1;
+    #1;
+    while (!rrsp_valid) begin
+      @(negedge clk);
+      #1;
+    end
+    if (rrsp != next_group.rs) fail("R of the next job wrong");
+    r_checked++;
+    matrices_checked = NUM_SLOTS + 1;
+    @(negedge clk);
+    rrsp_ready = 1'b0;
+    job_end(NEXT_JOB);
+  endtask
+
   // SEQUENCE
   task automatic run_stubs();
     fork
@@ -531,6 +738,32 @@ module jsd_hbuf_tb
 
   initial begin
     int cycles;
+    if (scenario == 1) begin
+      repeat (4) @(negedge clk);
+      rst_n = 1'b1;
+      fork
+        qr_in_stub();
+      join_none
+      cycles = 0;
+      fork
+        qh_hold_scenario();
+        while (cycles < MAX_CYCLES) begin
+          @(negedge clk);
+          cycles++;
+        end
+      join_any
+      disable fork;
+      if (cycles >= MAX_CYCLES) fail("watchdog: the scenario did not finish");
+      repeat (10) @(negedge clk);
+      if (dut.busy_r != '0) fail($sformatf("slots still busy at the end: %h", dut.busy_r));
+      if (qr_expect.size() != 0 || qr_pipe.size() != 0) fail("QR traffic left over");
+      $display("scenario %0d: Q^H %0d R %0d drops %0d job ends %0d cycles %0d", scenario,
+               qh_checked, r_checked, drops_sent, jobends, cycles);
+      if (jobends != 2 || qh_checked == 0 || r_checked == 0) fail("scenario incomplete");
+      if (errors == 0) $display("TEST PASSED");
+      else $display("TEST FAILED (%0d errors)", errors);
+      $finish;
+    end
     if (reset_at != 0) reset_mid_traffic();
     else repeat (4) @(negedge clk);
     // the stubs may start a transfer in the first cycle out of reset
@@ -576,6 +809,36 @@ module jsd_hbuf_tb
       || qout_ready || qhreq_ready || qhrsp_valid || rreq_ready || rrsp_valid || jobend_ready
       || jobend_done_valid || singular_valid))
   else fail("a valid or ready is high in reset");
+
+  // Q^H requests taken and not yet answered, oldest first. A request is
+  // answered once its response is presented, and a slot that a request at
+  // the port or in the store still names is never granted.
+  int qh_open[$];
+  bit qhrsp_held;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      qh_open.delete();
+      qhrsp_held = 1'b0;
+    end else begin
+      if (qhrsp_valid && !qhrsp_held) begin
+        if (qh_open.size() == 0) fail("Q^H response with no request");
+        else void'(qh_open.pop_front());
+      end
+      if (alloc_valid && alloc_ready) begin
+        foreach (qh_open[i]) begin
+          if (qh_open[i] == int'(alloc_slot)) begin
+            fail($sformatf("slot %0d granted while its Q^H request is unanswered", alloc_slot));
+          end
+        end
+        if (qhreq_valid && qhreq_slot == alloc_slot) begin
+          fail($sformatf("slot %0d granted while a Q^H request for it waits", alloc_slot));
+        end
+      end
+      if (qhreq_valid && qhreq_ready) qh_open.push_back(int'(qhreq_slot));
+      qhrsp_held = qhrsp_valid && !qhrsp_ready;
+    end
+  end
 
   a_jobend_done_answers :
   assert property (@(posedge clk) disable iff (!rst_n) jobend_done_valid |-> jobend_open > 0)
