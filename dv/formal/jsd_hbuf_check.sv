@@ -1,4 +1,4 @@
-// Matrix slot checker: a slot has one owner at a time and its reference count never drops below zero.
+// Matrix slot checker: a slot has one owner at a time, stays held while a request names it, and its reference count never drops below zero.
 module jsd_hbuf_check
   import jsd_pkg::*;
 (
@@ -11,6 +11,11 @@ module jsd_hbuf_check
   input logic                                i_qout_valid,
   input logic                                o_qout_ready,
   input jsd_qout_t                           i_qout,
+  input logic                                i_qhreq_valid,
+  input logic                                o_qhreq_ready,
+  input logic [SLOT_W-1:0]                   i_qhreq_slot,
+  input logic                                o_qhrsp_valid,
+  input logic                                i_qhrsp_ready,
   input logic                                i_rreq_valid,
   input logic                                o_rreq_ready,
   input jsd_rreq_t                           i_rreq,
@@ -23,10 +28,41 @@ module jsd_hbuf_check
   input jsd_rreq_t                           rq
 );
 
+  // Q^H REQUESTS
+  // A request names its slot from the cycle it is presented until its
+  // response is presented. The unit takes one request at a time.
+  logic              qh_taken_r;  // taken, response not yet presented
+  logic [SLOT_W-1:0] qh_taken_slot_r;
+  logic              qhrsp_held_r;
+  logic              qhreq_fire;
+  logic              qh_answer;
+  logic              qh_waiting;  // taken request still unanswered this cycle
+
+  assign qhreq_fire = i_qhreq_valid && o_qhreq_ready;
+  assign qh_answer  = o_qhrsp_valid && !qhrsp_held_r;
+  assign qh_waiting = qh_taken_r && !qh_answer;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      qh_taken_r   <= 1'b0;
+      qhrsp_held_r <= 1'b0;
+    end else begin
+      qhrsp_held_r <= o_qhrsp_valid && !i_qhrsp_ready;
+      if (qhreq_fire) begin
+        qh_taken_r <= 1'b1;
+      end else if (qh_answer) begin
+        qh_taken_r <= 1'b0;
+      end
+    end
+    if (qhreq_fire) begin
+      qh_taken_slot_r <= i_qhreq_slot;
+    end
+  end
+
   // SHADOW SLOT TABLE
   // A slot is owned from its grant until every reference has been dropped
-  // at the R request port and its matrix has been written, or until the
-  // job end of its job has been answered.
+  // at the R request port, its matrix has been written and no Q^H request
+  // names it, or until the job end of its job has been answered.
   logic [NUM_SLOTS-1:0]              owned_r;
   logic [NUM_SLOTS-1:0]              written_r;
   logic [NUM_SLOTS-1:0][JOB_W-1:0]   job_r;
@@ -46,7 +82,9 @@ module jsd_hbuf_check
       written_r <= '0;
     end else begin
       for (int s = 0; s < int'(NUM_SLOTS); s++) begin
-        if ((written_r[s] && left_r[s] == '0)
+        if ((written_r[s] && left_r[s] == '0
+             && !(i_qhreq_valid && i_qhreq_slot == SLOT_W'(s))
+             && !(qh_waiting && qh_taken_slot_r == SLOT_W'(s)))
             || (o_jobend_done_valid && job_r[s] == o_jobend_done_job)) begin
           owned_r[s] <= 1'b0;
         end
@@ -86,6 +124,21 @@ module jsd_hbuf_check
   // The unit drops a reference only from a held slot whose count is above zero.
   a_hbuf_ref_not_negative :
   assert property (@(posedge i_clk) !i_rst_n || !rq_pop || (busy_r[rq.slot] && refs_r[rq.slot] != '0));
+
+  // A slot stays held in the unit while a Q^H request at the port or a
+  // taken one not yet answered names it.
+  a_hbuf_qh_slot_held :
+  assert property (@(posedge i_clk) !i_rst_n
+                   || ((!i_qhreq_valid || busy_r[i_qhreq_slot])
+                       && (!qh_waiting || busy_r[qh_taken_slot_r])));
+
+  // A Q^H request is taken only once the one before it is answered, and
+  // every response answers a taken request.
+  a_hbuf_qh_one_taken :
+  assert property (@(posedge i_clk) !i_rst_n || !qhreq_fire || !qh_waiting);
+
+  a_hbuf_qh_answer_taken :
+  assert property (@(posedge i_clk) !i_rst_n || !qh_answer || qh_taken_r);
 
   // References are dropped only for owned slots with references left
   // (environment check in simulation).

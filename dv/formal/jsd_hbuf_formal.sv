@@ -35,6 +35,7 @@ module jsd_hbuf_formal
   jsd_qin_t                        qin;
   logic                            qout_ready;
   logic                            qhreq_ready;
+  logic                            qhrsp_valid;
   logic                            rreq_ready;
   logic                            jobend_ready;
   logic                            jobend_done_valid;
@@ -93,6 +94,8 @@ module jsd_hbuf_formal
   logic [JOBS-1:0]       h_end_r;  // H path end marker sent
   logic [JOBS-1:0]       jobend_sent_r;
   logic [NUM_SLOTS-1:0]  h_sent_r;  // the slot's matrix has been sent
+  logic [NUM_SLOTS-1:0]  qh_asked_r;  // the slot's Q^H request has been taken
+  logic [NUM_SLOTS-1:0]  r_asked_r;  // an R request of the slot has been taken
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -100,7 +103,15 @@ module jsd_hbuf_formal
       h_end_r       <= '0;
       jobend_sent_r <= '0;
       h_sent_r      <= '0;
+      qh_asked_r    <= '0;
+      r_asked_r     <= '0;
     end else begin
+      if (i_qhreq_valid && qhreq_ready) begin
+        qh_asked_r[i_qhreq_slot] <= 1'b1;
+      end
+      if (i_rreq_valid && rreq_ready) begin
+        r_asked_r[i_rreq.slot] <= 1'b1;
+      end
       killed_r <= i_killed;
       if (i_hbeat_valid && hbeat_ready) begin
         if (i_hbeat.eoj) begin
@@ -113,7 +124,9 @@ module jsd_hbuf_formal
         jobend_sent_r[i_jobend_job] <= 1'b1;
       end
       if (i_alloc_valid && alloc_ready) begin
-        h_sent_r[alloc_slot] <= 1'b0;
+        h_sent_r[alloc_slot]   <= 1'b0;
+        qh_asked_r[alloc_slot] <= 1'b0;
+        r_asked_r[alloc_slot]  <= 1'b0;
       end
     end
   end
@@ -196,12 +209,15 @@ module jsd_hbuf_formal
               && i_qout.eoj == qr_head.eoj);
     end
 
-    // Q^H requests for held slots of jobs still running
+    // Q^H requests: one per group, raised for an owned slot of a job still
+    // running before any R request of the group. A raised request is held
+    // until it is taken, while the group's vectors drop their references,
+    // its job is killed and its matrix is written.
     if (i_rst_n && qhreq_wait_r) begin
       assume (i_qhreq_valid && i_qhreq_slot == qhreq_held_r);
-    end
-    if (i_qhreq_valid) begin
+    end else if (i_qhreq_valid) begin
       assume (u_check.owned_r[i_qhreq_slot] && !jobend_sent_r[u_check.job_r[i_qhreq_slot]]);
+      assume (!qh_asked_r[i_qhreq_slot] && !r_asked_r[i_qhreq_slot]);
     end
 
     // R requests: a vector of a killed job drops its reference without a
@@ -224,6 +240,8 @@ module jsd_hbuf_formal
     if (i_jobend_valid) begin
       assume (i_jobend_job < JOB_W'(JOBS) && h_end_r[i_jobend_job] && !jobend_sent_r[i_jobend_job]);
       assume (!(i_rreq_valid && u_check.job_r[i_rreq.slot] == i_jobend_job));
+      assume (!(i_qhreq_valid && u_check.job_r[i_qhreq_slot] == i_jobend_job));
+      assume (!(u_check.qh_waiting && u_check.job_r[u_check.qh_taken_slot_r] == i_jobend_job));
       for (int s = 0; s < int'(NUM_SLOTS); s++) begin
         assume (!(u_check.owned_r[s] && u_check.job_r[s] == i_jobend_job
                   && u_check.left_r[s] != '0 && !i_killed[i_jobend_job]));
@@ -269,7 +287,7 @@ module jsd_hbuf_formal
     .i_qhreq_valid       (i_qhreq_valid),
     .o_qhreq_ready       (qhreq_ready),
     .i_qhreq_slot        (i_qhreq_slot),
-    .o_qhrsp_valid       (),
+    .o_qhrsp_valid       (qhrsp_valid),
     .i_qhrsp_ready       (i_qhrsp_ready),
     .o_qhrsp             (),
     .i_rreq_valid        (i_rreq_valid),
@@ -302,6 +320,11 @@ module jsd_hbuf_formal
     .i_qout_valid        (i_qout_valid),
     .o_qout_ready        (qout_ready),
     .i_qout              (i_qout),
+    .i_qhreq_valid       (i_qhreq_valid),
+    .o_qhreq_ready       (qhreq_ready),
+    .i_qhreq_slot        (i_qhreq_slot),
+    .o_qhrsp_valid       (qhrsp_valid),
+    .i_qhrsp_ready       (i_qhrsp_ready),
     .i_rreq_valid        (i_rreq_valid),
     .o_rreq_ready        (rreq_ready),
     .i_rreq              (i_rreq),
