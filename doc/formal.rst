@@ -209,6 +209,12 @@ assertion                            unit     property
                                               count is above zero
 ``a_hbuf_ref_owned``                 hbuf     references are dropped only for owned slots with
                                               references left (environment check in simulation)
+``a_hbuf_qh_slot_held``              hbuf     a slot stays held in the unit while a Q^H request
+                                              names it, from the cycle the request is presented at
+                                              the port until its response is presented
+``a_hbuf_qh_one_taken``              hbuf     a Q^H request is taken only once the one before it
+                                              is answered
+``a_hbuf_qh_answer_taken``           hbuf     every Q^H response answers a taken request
 ``a_csr_doorbell``                   csr      a ``PROD_IDX`` write is refused with ``PSLVERR`` exactly
                                               when it breaks the rule of the ring indices
 ``a_csr_indices``                    csr      ``PROD_IDX``, ``CONS_IDX`` and ``STATUS`` read as the
@@ -327,12 +333,16 @@ Environment
   held until taken, except an allocation of a killed job. Kill bits only
   rise. No allocation or H beat of a job follows its H end marker, which
   follows the H beat of every slot the job holds. The QR returns matrices
-  and markers in the order they left staging. Q^H requests and R requests
-  come only for owned slots of jobs without a job end, an R request only
-  while the slot has references left, with a read for a live job and after
-  the matrix is written, and without a read for a killed job. A job end
-  comes once per job, after its H end marker, and for a job that is not
-  killed only after every reference of the job has been dropped.
+  and markers in the order they left staging. R requests come only for
+  owned slots of jobs without a job end, while the slot has references
+  left, with a read for a live job and after the matrix is written, and
+  without a read for a killed job. A group raises at most one Q^H request,
+  for an owned slot of a job without a job end and before any R request of
+  the group. The request is then held until it is taken, while the group's
+  vectors drop their references, its job is killed and its matrix is
+  written. A job end comes once per job, after its H end marker, with no
+  Q^H request of the job outstanding, and for a job that is not killed
+  only after every reference of the job has been dropped.
 * ``jsd_csr``: the APB master keeps the protocol (an access phase follows
   its setup phase with the same address, direction, data and strobes, and
   is held until ``PREADY``). The mover retires launched jobs in ring order.
@@ -371,7 +381,7 @@ job (``make formal_<job>``)               unit          engine    depth    resul
 ``rob_rows_induction``                    ``jsd_rob``   smtbmc    full     pass          see below
 ``disp_bmc18``                            ``jsd_disp``  bmc3      18       pass          168 s
 ``disp_bmc18_two``                        ``jsd_disp``  bmc3      18       pass          128 s
-``hbuf_bmc15``                            ``jsd_hbuf``  bmc3      15       pass          about 3 min
+``hbuf_bmc15``                            ``jsd_hbuf``  bmc3      15       pass          61 s
 ``csr_bmc28``                             ``jsd_csr``   bmc3      28       pass          106 s
 ``csr_order_induction``                   ``jsd_csr``   smtbmc    full     pass          see below
 ``eng_flow_k12``                          ``jsd_eng``   smtbmc    full     pass          see below
@@ -382,7 +392,7 @@ job (``make formal_<job>``)               unit          engine    depth    resul
 ``csr_order`` (not in CI)                 ``jsd_csr``   pdr       full     undecided
 ``csr_status`` (not in CI)                ``jsd_csr``   pdr       full     undecided
 ``csr_status_given_order`` (not in CI)    ``jsd_csr``   pdr       full     pass          see below
-``hbuf_reach`` (not in CI)                ``jsd_hbuf``  smtbmc    15       reached       73 s
+``hbuf_reach`` (not in CI)                ``jsd_hbuf``  smtbmc    15       reached       20 s
 ========================================  ============  ========  =======  ============  ========
 
 The ``pen`` tasks cover codes 1 (4-QAM), 2 (16-QAM) and a mix of both per
@@ -416,6 +426,10 @@ wall times were taken: 265 s for ``csr_order_induction`` and 2,239 s for
 the time of CI and runs by name. On a copy of ``jsd_csr`` that refuses a
 doorbell leaving exactly 64 entries rung, ``csr_order_induction`` failed in
 its base case at step 2 on ``a_csr_doorbell``.
+
+The two ``hbuf`` rows are from runs with the Q^H requests in the slot
+checker and its environment, taken one at a time at a load of about 20,
+with 70 s of wall time for ``hbuf_bmc15`` and 27 s for ``hbuf_reach``.
 
 ``make formal`` runs every job of the table not marked "not in CI". One
 run with ``JOBS=8`` passed every job in 1,678 s of wall time and 1,044 s of
@@ -600,25 +614,28 @@ equivalence notes).
 Simulation
 ----------
 
-The bind files run in five tests of ``dv/tests/mm.list``. Each reuses a
-unit testbench and adds the checkers. All five pass in the default
+The bind files run in six tests of ``dv/tests/mm.list``. Each reuses a
+unit testbench and adds the checkers. All six pass in the default
 simulator. ``sva_rob`` (with the row checker) and ``sva_disp`` also pass in Verilator
 (``SIM=verilator``), and the others have not been run in Verilator.
 
-============  ===========================  ==================================
-test          testbench                    checkers
-============  ===========================  ==================================
-``sva_eng``   engine unit testbench        ``jsd_pen_check``, ``jsd_llr_check``,
-                                           ``jsd_eng_check``, ``jsd_eng_flow``
-                                           at 4 x budget + 32
-``sva_rob``   reorder buffer testbench     ``jsd_rob_check``, ``jsd_rob_rows``
-``sva_disp``  dispatch testbench, two      ``jsd_disp_check``
-              contexts in use
-``sva_hbuf``  channel store testbench,     ``jsd_hbuf_check``
-              half of the jobs killed
-``sva_csr``   register block testbench     ``jsd_csr_check``,
-                                           ``jsd_csr_ring_inv``
-============  ===========================  ==================================
+====================  ===========================  ==================================
+test                  testbench                    checkers
+====================  ===========================  ==================================
+``sva_eng``           engine unit testbench        ``jsd_pen_check``, ``jsd_llr_check``,
+                                                   ``jsd_eng_check``, ``jsd_eng_flow``
+                                                   at 4 x budget + 32
+``sva_rob``           reorder buffer testbench     ``jsd_rob_check``, ``jsd_rob_rows``
+``sva_disp``          dispatch testbench, two      ``jsd_disp_check``
+                      contexts in use
+``sva_hbuf``          channel store testbench,     ``jsd_hbuf_check``
+                      half of the jobs killed
+``sva_hbuf_qh_held``  channel store testbench,     ``jsd_hbuf_check``
+                      killed group with its Q^H
+                      request held
+``sva_csr``           register block testbench     ``jsd_csr_check``,
+                                                   ``jsd_csr_ring_inv``
+====================  ===========================  ==================================
 
 The rule ``sva_eng_lookahead`` runs the same checkers as ``sva_eng`` in the
 engine unit testbench on the model's vectors (322 at seed 1, every other
@@ -691,6 +708,13 @@ product):
   slot was granted again while the shadow model still held it.
   The proof ``hbuf_bmc15`` on the same copy failed at step 9 on
   ``a_hbuf_grant_free``.
+* ``jsd_hbuf`` freeing a slot by its count and its write without waiting
+  for the group's Q^H request (``qh_owed_r`` removed from ``ref_free``):
+  ``hbuf_bmc15`` failed at step 12 on ``a_hbuf_qh_slot_held``.
+  ``sva_hbuf_qh_held`` failed on ``a_hbuf_qh_slot_held`` one cycle before
+  ``a_hbuf_grant_free``, and on the unit's own
+  ``a_qhreq_waiting_slot_held`` and ``a_qh_pending_slot_held``, and
+  ``unit_hbuf_qh_held`` failed on its grant check and its cycle watchdog.
 * ``jsd_csr_ring`` launching without a rung entry (the comparison with the
   producer index removed): ``sva_csr`` failed on ``a_csr_launch_rung``.
 * ``jsd_csr`` refusing a doorbell that leaves exactly 64 entries rung

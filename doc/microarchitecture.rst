@@ -55,13 +55,18 @@ Job flow
   order. Killed and eoj records pass through without Q^H.
 * ``jsd_disp`` reads R once per live vector (``jsd_rreq_t`` with ``read``
   set), which also drops the slot's reference. A killed vector drops the
-  reference without a read. The slot is freed when its count reaches 0 and
-  its matrix has left the QR. The killed status of a vector is fixed when
-  its R request is made. A vector whose job is killed later is still
-  granted, and its engine ends it at the next turn. The R requests, the
-  job end below and the queue of records waiting for their entries are
-  placed in ``jsd_disp_intake``, which also works out each record's release
-  time before the queue.
+  reference without a read. The slot is freed when its count reaches 0,
+  its matrix has left the QR and ``jsd_hbuf`` has read Q^H for the group's
+  request (``qh_owed_r``, set at the grant). A killed vector can leave
+  ``jsd_qhy`` while its group's request still waits in the request register
+  of ``jsd_qhy`` or in ``jsd_hbuf``, so the count alone does not show that
+  the slot is no longer named. A group that is killed before it sends its
+  request keeps its slot until the job end. The killed status of a vector
+  is fixed when its R request is made. A vector whose job is killed later
+  is still granted, and its engine ends it at the next turn. The R
+  requests, the job end below and the queue of records waiting for their
+  entries are placed in ``jsd_disp_intake``, which also works out each
+  record's release time before the queue.
   ``jsd_disp`` allocates a reorder-buffer entry for every vector and eoj
   marker in order. A live vector is then granted to a requesting context
   and loaded over the load bus. A killed vector gets an entry marked
