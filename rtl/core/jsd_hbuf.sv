@@ -541,6 +541,10 @@ module jsd_hbuf
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       jobend_exec && qh_pend_r |-> job_r[qh_slot_r] != jobend_job_r);
 
+  a_jobend_no_qh_waiting :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      jobend_exec && i_qhreq_valid |-> job_r[i_qhreq_slot] != jobend_job_r);
+
   a_rrsp_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_rrsp_valid && !i_rrsp_ready |=> o_rrsp_valid && $stable(
