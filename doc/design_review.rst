@@ -941,7 +941,8 @@ Channel store and QR
      - Guarded by
      - Verdict
    * - ``jsd_hbuf``
-     - ``job_r``, ``nt_r``, ``nr_r``, ``refs_r``
+     - ``job_r``, ``nt_r``, ``nr_r``, ``refs_r``,
+       ``qh_owed_r``
      - ``busy_r``
      - guarded
    * - ``jsd_hbuf``
