@@ -265,10 +265,10 @@ $(call unit_test,sva_csr,csr,,$$(DV_FORMAL_CSR_BIND))
 # (+port_log=FILE) writes a cycle log of the port handshakes, for comparing
 # the traffic of two simulators.
 DV_TB := dv/tb
-DV_TB_COMMON := $(addprefix $(DV_TB)/jsd_tb_,pkg.sv apb.sv axi_mem.sv axi_check.sv trace.sv) \
+DV_TB_COMMON := $(addprefix $(DV_TB)/jsd_tb_,pkg.sv apb.sv axi_mem.sv axi_check.sv kill_check.sv trace.sv) \
 	$(DV_FORMAL_ENG_FLOW_BIND) $(addprefix $(DV_TB)/jsd_tb_,perf_pkg.sv eng_mon.sv eng_bind.sv \
 	perf_window.sv cover.sv port_log.sv) -I$(DV_TB)
-DV_STREAM_TB_COMMON := $(addprefix $(DV_TB)/jsd_tb_,pkg.sv apb.sv trace.sv axis_source.sv axis_sink.sv) \
+DV_STREAM_TB_COMMON := $(addprefix $(DV_TB)/jsd_tb_,pkg.sv apb.sv kill_check.sv trace.sv axis_source.sv axis_sink.sv) \
 	$(DV_FORMAL_ENG_FLOW_BIND) -I$(DV_TB)
 DV_TOP_SOURCES = -f rtl/jsd_mm.f -f rtl/macros/jsd_macros_sim.f $(DV_TB_COMMON) $(DV_TB)/jsd_tb_top.sv
 DV_STREAM_SOURCES = -f rtl/jsd_stream.f -f rtl/macros/jsd_macros_sim.f $(DV_STREAM_TB_COMMON) \

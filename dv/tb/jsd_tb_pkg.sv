@@ -151,6 +151,7 @@ package jsd_tb_pkg;
     longint unsigned full_at_ring;   // cycles with every read credit taken, up to the doorbell
     longint unsigned full_at_h;      // and up to the first H read address
     bit              out_done;       // its last output beat was taken at the port
+    longint unsigned kill_cycle;     // rising edge of the ABORT write or error response that killed it
   } job_t;
 
   // Numbers of one test file line after its command

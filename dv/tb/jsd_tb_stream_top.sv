@@ -132,6 +132,46 @@ module jsd_tb_stream_top
     .i_tlast  (m_axis_tlast)
   );
 
+  jsd_tb_kill_check #(
+    .STREAM (1'b1),
+    .KEEP_W (OUT_DATA_W / 8),
+    .USER_W (OUT_USER_W)
+  ) u_kill_check (
+    .i_clk     (i_clk),
+    .i_rst_n   (i_rst_n),
+    .i_psel    (apb_psel),
+    .i_penable (apb_penable),
+    .i_pwrite  (apb_pwrite),
+    .i_paddr   (apb_paddr),
+    .i_pwdata  (apb_pwdata),
+    .i_pstrb   (apb_pstrb),
+    .i_pready  (apb_pready),
+    .i_arvalid (1'b0),
+    .i_arready (1'b0),
+    .i_arid    (4'd0),
+    .i_araddr  (40'd0),
+    .i_rvalid  (1'b0),
+    .i_rready  (1'b0),
+    .i_rid     (4'd0),
+    .i_rresp   (2'd0),
+    .i_rlast   (1'b0),
+    .i_awvalid (1'b0),
+    .i_awready (1'b0),
+    .i_awaddr  (40'd0),
+    .i_wvalid  (1'b0),
+    .i_wready  (1'b0),
+    .i_wstrb   (16'd0),
+    .i_wlast   (1'b0),
+    .i_bvalid  (1'b0),
+    .i_bready  (1'b0),
+    .i_bresp   (2'd0),
+    .i_tvalid  (m_axis_tvalid),
+    .i_tready  (m_axis_tready),
+    .i_tkeep   (m_axis_tkeep),
+    .i_tuser   (m_axis_tuser),
+    .i_tlast   (m_axis_tlast)
+  );
+
   // The trace checker's read-order check has no AXI reads to follow here.
   jsd_tb_trace u_trace (
     .i_clk        (i_clk),
@@ -159,7 +199,8 @@ module jsd_tb_stream_top
   longint unsigned window_in_stalls;
 
   function automatic int unsigned total_errors();
-    return errors + u_apb.errors + u_trace.errors + u_source.errors + u_sink.errors;
+    return errors + u_apb.errors + u_trace.errors + u_source.errors + u_sink.errors
+           + u_kill_check.errors;
   endfunction
 
   // JOB RESULT CHECK
@@ -232,6 +273,7 @@ module jsd_tb_stream_top
     case (name)
       "inflight":       value = u_trace.max_inflight;
       "aborted":        value = jobs().aborted_seen;
+      "abort_staged":  value = u_kill_check.staged_aborts;
       "apb_waits":      value = u_apb.wait_states;
       "apb_max_waits":  value = u_apb.max_waits;
       "null_close":     value = u_sink.null_closes;
@@ -292,6 +334,7 @@ module jsd_tb_stream_top
       fail($sformatf("%0d input beats never taken", u_source.pending()));
     final_trace_checks();
     u_sink.final_check();
+    u_kill_check.final_check();
 
     $display("tb: %0d cycles, %0d APB accesses (%0d wait states, at most %0d in one), %0d vectors dispatched, %0d released",
              cycle, u_apb.accesses, u_apb.wait_states, u_apb.max_waits, u_trace.dispatched,

@@ -219,6 +219,46 @@ module jsd_tb_top
     .i_bready  (axi_bready)
   );
 
+  jsd_tb_kill_check #(
+    .STREAM (1'b0),
+    .ADDR_W (ADDR_W),
+    .ID_W   (ID_W)
+  ) u_kill_check (
+    .i_clk     (i_clk),
+    .i_rst_n   (i_rst_n),
+    .i_psel    (apb_psel),
+    .i_penable (apb_penable),
+    .i_pwrite  (apb_pwrite),
+    .i_paddr   (apb_paddr),
+    .i_pwdata  (apb_pwdata),
+    .i_pstrb   (apb_pstrb),
+    .i_pready  (apb_pready),
+    .i_arvalid (axi_arvalid),
+    .i_arready (axi_arready),
+    .i_arid    (axi_arid),
+    .i_araddr  (axi_araddr),
+    .i_rvalid  (axi_rvalid),
+    .i_rready  (axi_rready),
+    .i_rid     (axi_rid),
+    .i_rresp   (axi_rresp),
+    .i_rlast   (axi_rlast),
+    .i_awvalid (axi_awvalid),
+    .i_awready (axi_awready),
+    .i_awaddr  (axi_awaddr),
+    .i_wvalid  (axi_wvalid),
+    .i_wready  (axi_wready),
+    .i_wstrb   (axi_wstrb),
+    .i_wlast   (axi_wlast),
+    .i_bvalid  (axi_bvalid),
+    .i_bready  (axi_bready),
+    .i_bresp   (axi_bresp),
+    .i_tvalid  (1'b0),
+    .i_tready  (1'b0),
+    .i_tkeep   (8'd0),
+    .i_tuser   (6'd0),
+    .i_tlast   (1'b0)
+  );
+
   jsd_tb_trace #(
     .ADDR_W (ADDR_W)
   ) u_trace (
@@ -327,7 +367,7 @@ module jsd_tb_top
   `include "jsd_tb_seq.svh"
 
   function automatic int unsigned total_errors();
-    return errors + u_apb.errors + u_axi_check.errors + u_trace.errors
+    return errors + u_apb.errors + u_axi_check.errors + u_trace.errors + u_kill_check.errors
            + mem().stray_writes + perf().errors;
   endfunction
 
@@ -509,6 +549,7 @@ module jsd_tb_top
       "rd_err":        value = u_mem.rd_err_beats;
       "wr_err":        value = u_mem.wr_err_bursts;
       "aborted":       value = jobs().aborted_seen;
+      "abort_staged":  value = u_kill_check.staged_aborts;
       "apb_waits":     value = u_apb.wait_states;
       "apb_max_waits": value = u_apb.max_waits;
       "abort_half":    value = u_cover.aborts_half;
@@ -585,6 +626,7 @@ module jsd_tb_top
       read_perf(cycles, busy);
     end
     final_trace_checks();
+    u_kill_check.final_check();
     if (u_axi_check.out_wr != 0)
       fail($sformatf("%0d write bursts without response at the end", u_axi_check.out_wr));
 
