@@ -285,10 +285,10 @@ $(call sim_test_rule,tb_trace,jsd_tb_trace_test,,$(addprefix $(DV_TB)/jsd_tb_,pk
 $(call sim_test_rule,tb_axis,jsd_tb_axis_test,,$(addprefix $(DV_TB)/jsd_tb_,pkg.sv axis_source.sv axis_sink.sv axis_test.sv))
 
 # $(1) rule, $(2) scenario, $(3) generator options, $(4) parameters, $(5) more
-# sources. The list's seed replaces the scenario's own.
+# sources (top_test only). The list's seed replaces the scenario's own.
 top_test = $(call sim_test_rule,$(1),jsd_tb_top,$(4) TEST_FILE=\"$$(TEST_DIR)/test.tst\",$$(DV_TOP_SOURCES) $(5),, \
 	$$(DV_GEN) $(2) --seed $$(SEED) $(3) -o $$(TEST_DIR)/test.tst)
-stream_test = $(call sim_test_rule,$(1),jsd_tb_stream_top,TEST_FILE=\"$$(TEST_DIR)/test.tst\",$$(DV_STREAM_SOURCES),, \
+stream_test = $(call sim_test_rule,$(1),jsd_tb_stream_top,$(4) TEST_FILE=\"$$(TEST_DIR)/test.tst\",$$(DV_STREAM_SOURCES),, \
 	$$(DV_GEN) $(2) --build stream --seed $$(SEED) $(3) -o $$(TEST_DIR)/test.tst)
 
 # TOP LEVEL OF THE MM BUILD

@@ -20,6 +20,9 @@ A scenario is a text file, one statement per line, '#' starts a comment.
 ``valid_gap PCT``
     Stream build: share of idle cycles the input source leaves between beats
     (default 20).
+``write_latency N``
+    mm build: every write response is due N cycles after the last beat of
+    its burst (default 1 to 16 at random). 1 is the shortest.
 ``first_reset EDGES``
     The reset at the start is sampled low at exactly EDGES rising edges
     (default: the 9 edges of ``reset 8`` from time zero).
@@ -68,10 +71,14 @@ A scenario is a text file, one statement per line, '#' starts a comment.
     extra (the last beat of a record sent twice). The job is killed with
     BUS_ERR, and the model's discard rule must end its input exactly at its
     last beat.
-``abort disp=N [delay=C]``
+``abort disp=N [delay=C]`` / ``abort at=C [from=ring|abort|start] [outcome=aborted]``
     Ring the jobs so far, wait until N vectors were dispatched since the last
-    reset and then C more cycles (default 0), then write ABORT. Jobs rung before it retire with their own outcome
-    or ABORTED, and at least one must be aborted. A job whose input is held
+    reset and then C more cycles (default 0), then write ABORT. With ``at``
+    the ABORT write completes exactly C cycles after the rising edge that
+    completed the last doorbell (``ring``, the default), the last ABORT
+    write (``abort``) or time zero (``start``). Jobs rung before it retire
+    with their own outcome or ABORTED, and at least one must be aborted.
+    With ``outcome=aborted`` every one of them must retire with ABORTED. A job whose input is held
     back by ``defer`` cannot finish, so it must retire with ABORTED, and it is
     registered like a bad job, which must dispatch nothing and send no beat.
 ``defer`` / ``send``
@@ -100,8 +107,15 @@ A scenario is a text file, one statement per line, '#' starts a comment.
 ``wait``
     Ring the jobs so far, wait until all have retired and check them. A wait
     is implied at the end.
-``ring``
-    Write and ring the jobs so far without waiting for them.
+``ring [at=C] [from=ring|abort|start]``
+    Write and ring the jobs so far without waiting for them. With ``at`` the
+    doorbell write completes exactly C cycles after the edge named by
+    ``from``, as for ``abort``.
+``tready_low from=F to=T [ref=ring|abort|start]``
+    Stream build: tready of the output is low at every rising edge from F
+    to T-1 cycles after the edge named by ``ref`` (default ``ring``, the
+    last doorbell), and follows ``ready_low`` again from T on. It replaces
+    any ``stall`` stretches.
 ``irq_enable MASK``
     Write IRQ_ENABLE (hexadecimal). The interrupt checks follow it.
 ``raw COMMAND ...``
@@ -120,18 +134,21 @@ A scenario is a text file, one statement per line, '#' starts a comment.
     of two or more, with no held cycle in their window), end_run_open (the
     longest such run ahead of a first vector dispatched with no vector
     unreleased ahead of it, while the last output beat of the job before
-    the run had not been taken at the port) and end_run_open_checked (the
+    the run had not been taken at the port), end_run_open_checked (the
     longest of those runs whose first vector had no held cycle in its
-    window). The stream build has inflight, aborted, apb_waits and both
+    window) and abort_staged (ABORT writes while a write beat waits for wready,
+    or in the stream build an output beat for tready). The stream build has
+    inflight, aborted, apb_waits, abort_staged and both
     reset_access and every end_run point, and also null_close (packets closed by a null beat), in_stalls
     and out_stalls (cycles with a beat offered and not taken), reset_in_busy
     and reset_out_busy (resets inside a job's input or an open packet) and
     held_in_reset (cycles an input beat was offered in reset).
-``stall period=P length=L count=N [hold=w|b|wb]``
+``stall period=P length=L count=N [hold=w|b|wb|wdata]``
     Ring the jobs so far and hold the output path in the first L cycles of
     each of N periods of P cycles, from the next aligned block of four. P and
     L are multiples of four. In the mm build hold names what is held: w keeps
-    awready and wready low (the default), b keeps write responses back. In the
+    awready and wready low (the default), b keeps write responses back, and
+    wdata keeps wready alone low, so that beats wait behind a taken address. In the
     stream build tready of the output is held low. The latency bound is not
     checked for a vector whose window up to its bound meets a held cycle.
 ``need_reentry_cut N``
@@ -162,6 +179,7 @@ command                                    meaning
 =========================================  =====================================
 seed S / timeout CYCLES                    random streams; watchdog limit
 ready_low PCT / latency MAX LONG_PCT [MIN] memory backpressure and latency
+wlatency CYCLES                            fixed write response latency
 m ADDR WORD                                32-bit little-endian memory word
 region ADDR LEN                            bytes the block may write
 rderr ADDR LEN RESP / wrerr ADDR LEN RESP  error response on beats in the range
@@ -173,6 +191,10 @@ rd ADDR DATA MASK ERR                      APB read, checked under MASK
 poll ADDR DATA MASK CYCLES                 APB reads until the masked value
                                            matches, at most CYCLES cycles
 idle CYCLES                                wait
+at MARK CYCLES                             wait so that the next access
+                                           completes CYCLES after the mark (0
+                                           time zero, 1 the last doorbell, 2 the
+                                           last ABORT write)
 waitdisp COUNT CYCLES                      wait for COUNT dispatches since reset
 reset CYCLES                               reset block and memory, then read ID
                                            in the first cycle after reset
@@ -190,7 +212,8 @@ util PCT                                   engine utilization from the counters
 irq LEVEL                                  o_irq must be LEVEL
 stall PERIOD LENGTH COUNT MASK             output held LENGTH cycles of every
                                            PERIOD, COUNT times (mm MASK: bit 0
-                                           write readies, bit 1 responses)
+                                           write readies, bit 1 responses, bit 2
+                                           wready alone)
 end                                        last line
 =========================================  =====================================
 
@@ -209,6 +232,8 @@ hold                                       input beats queued from here wait
                                            for the next reset
 window                                     start of the utilization window for
                                            the stream rates printed by util
+outlow MARK FROM TO                        tready low at the edges FROM to TO-1
+                                           after the mark, as for at
 =========================================  =====================================
 
 Expected values come from the bit-exact model in dv/model. For unbounded
@@ -251,14 +276,15 @@ REG_RING = 0x800
 
 ID_VALUE = 0x4A534400
 RESP = {"slverr": 2, "decerr": 3}
+MARKS = {"start": 0, "ring": 1, "abort": 2}  # edges an access or window is timed from
 EXHAUSTIVE_LIMIT = 1 << 22
 COVER_POINTS = ("inflight", "out_rd", "out_wr", "slow_reads", "id_switches", "rd_err", "wr_err",
                 "aborted", "apb_waits", "reset_access_held", "reset_access_waiting", "end_run",
-                "end_run_checked", "end_run_open", "end_run_open_checked")
+                "end_run_checked", "end_run_open", "end_run_open_checked", "abort_staged")
 STREAM_COVER_POINTS = ("inflight", "aborted", "apb_waits", "null_close", "in_stalls",
                        "out_stalls", "reset_in_busy", "reset_out_busy", "held_in_reset",
                        "reset_access_held", "reset_access_waiting", "end_run", "end_run_checked",
-                       "end_run_open", "end_run_open_checked")
+                       "end_run_open", "end_run_open_checked", "abort_staged")
 MALFORM_KINDS = ("kind", "sc", "early", "late", "missing", "extra")
 # Fields a same= job may change, with their names in the model's descriptor
 SAME_FIELDS = {"lookahead": "lookahead", "budget": "budget", "out": "out_mode", "clip": "clip",
@@ -449,6 +475,7 @@ class Job:
         self.register_at = None   # index of its job line in the test file
         self.error_line = None
         self.may_abort = False
+        self.must_abort = False   # rung before an abort that every job must retire from
         self.result = None
         self.same_as = None       # earlier job whose vectors it detects again
 
@@ -475,6 +502,7 @@ class Generator:
         self.cycles = 20000
         self.ready_low = 25
         self.latency = (200, 10)
+        self.write_latency = None
         self.need_aborted = 0
         self.irq_value = 0
         self.irq_mask = 0x7
@@ -757,8 +785,10 @@ class Generator:
         return cycles
 
     # BATCHES
-    def ring_batch(self):
+    def ring_batch(self, at_line=None):
         if not self.batch:
+            if at_line:
+                raise ScenarioError("a timed ring needs jobs to ring")
             return
         if len(self.rung) + len(self.batch) > 64:
             raise ScenarioError("more than 64 jobs rung at once")
@@ -781,6 +811,8 @@ class Generator:
             for index, word in enumerate(job.words):
                 self.apb_write(REG_RING + 32 * job.entry + 4 * index, word)
             self.cycles += self.estimate_cycles(job)
+        if at_line:
+            self.emit(at_line)
         self.apb_write(REG_PROD_IDX, self.prod)
         self.rung.extend(self.batch)
         self.batch = []
@@ -798,7 +830,12 @@ class Generator:
         for job in self.rung:
             status = job.result.status | job.entry
             alt = 0
-            if job.may_abort:
+            if job.must_abort:
+                abort_result = run_job(job.words, self.mem.read, build=self.build, kill="abort")
+                status = abort_result.status | job.entry
+                self.irq_value |= abort_result.irq
+                self.counters_exact = False
+            elif job.may_abort:
                 abort_result = run_job(job.words, self.mem.read, build=self.build, kill="abort")
                 alt = abort_result.status | job.entry
                 self.irq_mask &= ~(job.result.irq ^ abort_result.irq)
@@ -812,7 +849,7 @@ class Generator:
                 self.irq_value |= 0x2
                 self.irq_mask |= 0x2
             self.emit(f"stat {job.seq:x} {status:x} {alt:x}")
-            if not job.bad and job.kill is None and not job.may_abort:
+            if not job.bad and job.kill is None and not (job.may_abort or job.must_abort):
                 self.vectors_done += job.desc.nsc
                 self.pairs_done += sum(vector.visits for vector in job.result.vectors)
             last = (status, alt)
@@ -856,7 +893,8 @@ class Generator:
             if not text:
                 continue
             words = text.split()
-            if words[0] in ("seed", "ready_low", "latency", "valid_gap", "first_reset"):
+            if words[0] in ("seed", "ready_low", "latency", "valid_gap", "first_reset",
+                            "write_latency"):
                 settings.append(words)
             else:
                 body.append((number, words))
@@ -869,6 +907,10 @@ class Generator:
                     raise ScenarioError("the shortest read latency is above the longest")
             elif words[0] == "valid_gap":
                 self.valid_gap = int(words[1])
+            elif words[0] == "write_latency":
+                self.write_latency = int(words[1])
+                if self.write_latency < 1:
+                    raise ScenarioError("a write response needs at least one cycle")
             elif words[0] == "first_reset":
                 self.first_reset = int(words[1])
                 if self.first_reset < 1:
@@ -954,6 +996,8 @@ class Generator:
             self.emit(f"valid_gap {self.valid_gap:x}")
         else:
             self.emit("latency " + " ".join(f"{value:x}" for value in self.latency))
+            if self.write_latency is not None:
+                self.emit(f"wlatency {self.write_latency:x}")
         timeout_at = len(self.out)
         self.emit("timeout 0")
         self.start()
@@ -989,7 +1033,25 @@ class Generator:
                 self.irq_enable = int(words[1], 16)
                 self.apb_write(REG_IRQ_ENABLE, self.irq_enable)
             elif command == "ring":
-                self.ring_batch()
+                keys = dict(token.split("=", 1) for token in words[1:])
+                try:
+                    self.ring_batch(self.at_line(keys))
+                except (KeyError, ValueError) as error:
+                    raise ScenarioError(f"line {number}: ring: {error}") from error
+            elif command == "tready_low":
+                keys = dict(token.split("=", 1) for token in words[1:])
+                if self.build != "stream":
+                    raise ScenarioError(f"line {number}: tready_low applies to the stream build only")
+                try:
+                    first, last = int(keys["from"]), int(keys["to"])
+                    mark = MARKS[keys.get("ref", "ring")]
+                except (KeyError, ValueError) as error:
+                    raise ScenarioError(f"line {number}: tready_low needs from=F to=T and a "
+                                        "ref of ring, abort or start") from error
+                if not 0 <= first < last:
+                    raise ScenarioError(f"line {number}: tready_low needs 0 <= from < to")
+                self.emit(f"outlow {mark:x} {first:x} {last:x}")
+                self.cycles += last - first
             elif command in ("defer", "send"):
                 if self.build != "stream":
                     raise ScenarioError(f"line {number}: {command} applies to the stream build "
@@ -1037,7 +1099,18 @@ class Generator:
                 self.ring_batch()
                 if command == "reset" and self.held:
                     raise ScenarioError(f"line {number}: reset while input is held back")
-                self.emit(f"waitdisp {count:x} {self.cycles:x}")
+                if command == "abort" and "at" in keys:
+                    if "disp" in keys or "delay" in keys:
+                        raise ScenarioError(f"line {number}: abort takes at= or disp=, not both")
+                    try:
+                        self.emit(self.at_line(keys))
+                    except (KeyError, ValueError) as error:
+                        raise ScenarioError(f"line {number}: abort: {error}") from error
+                else:
+                    self.emit(f"waitdisp {count:x} {self.cycles:x}")
+                if keys.get("outcome", "any") not in ("any", "aborted") or (
+                        command == "reset" and "outcome" in keys):
+                    raise ScenarioError(f"line {number}: abort takes outcome=aborted only")
                 if command == "abort":
                     delay = int(keys.get("delay", "0"))
                     if delay:
@@ -1048,6 +1121,8 @@ class Generator:
                             job.kill = "abort"
                             self.expect(job, "abort")
                             self.register_without_data(job)
+                        elif keys.get("outcome") == "aborted":
+                            job.must_abort = True
                         else:
                             job.may_abort = True
                     self.need_aborted += 1
@@ -1084,6 +1159,18 @@ class Generator:
         self.out[timeout_at] = f"timeout {2 * self.cycles + 50000:x}"
         return "\n".join(self.out) + "\n"
 
+    # TIMED ACCESSES
+    def at_line(self, keys):
+        """The at line of a statement with at=C and from=MARK, or None."""
+        if "at" not in keys:
+            if "from" in keys:
+                raise ValueError("from= needs at=")
+            return None
+        mark = keys.get("from", "ring")
+        if mark not in MARKS or int(keys["at"]) < 2:
+            raise ValueError("at= is at least 2 cycles after a mark of ring, abort or start")
+        return f"at {MARKS[mark]:x} {int(keys['at']):x}"
+
     # OUTPUT STALLS
     def stall(self, keys):
         """Ring the jobs so far and return the stall line."""
@@ -1092,9 +1179,10 @@ class Generator:
             raise ValueError("period and length are positive multiples of four, length at most "
                              "the period, count at least 1")
         hold = keys.get("hold", "w")
-        masks = {"w": 1, "b": 2, "wb": 3}
+        masks = {"w": 1, "b": 2, "wb": 3, "wdata": 4}
         if hold not in masks or (self.build == "stream" and hold != "w"):
-            raise ValueError(f"hold {hold} is not w, b or wb, and the stream build holds tready only")
+            raise ValueError(f"hold {hold} is not w, b, wb or wdata, and the stream build holds "
+                             "tready only")
         self.ring_batch()
         self.cycles += count * length
         return f"stall {period:x} {length:x} {count:x} {masks[hold]:x}"

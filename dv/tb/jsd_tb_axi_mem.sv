@@ -67,16 +67,18 @@ module jsd_tb_axi_mem
   int unsigned lat_min       = 1;    // shortest read latency
   int unsigned lat_max       = 200;  // most read latencies fall below this
   int unsigned lat_long_pct  = 10;   // share of reads slower than lat_max
+  int unsigned b_latency     = 0;    // fixed cycles to a write response, 0 for 1 to 16 at random
 
   // STALL STRETCHES
   // The first stall_length cycles of each of stall_count periods from
   // stall_first hold the write side: bit 0 of stall_mask keeps awready and
-  // wready low, bit 1 keeps a due write response back.
+  // wready low, bit 1 keeps a due write response back, and bit 2 keeps
+  // wready alone low, so that write beats wait with their address taken.
   longint unsigned stall_first;
   int unsigned     stall_period;
   int unsigned     stall_length;
   int unsigned     stall_count;
-  logic [1:0]      stall_mask;
+  logic [2:0]      stall_mask;
   longint unsigned held_w_cycles;
   longint unsigned held_b_cycles;
 
@@ -144,7 +146,7 @@ module jsd_tb_axi_mem
   endfunction
 
   function automatic void set_stall(longint unsigned first, int unsigned period,
-                                    int unsigned length, int unsigned count, logic [1:0] mask);
+                                    int unsigned length, int unsigned count, logic [2:0] mask);
     stall_first  = first;
     stall_period = period;
     stall_length = length;
@@ -301,6 +303,7 @@ module jsd_tb_axi_mem
             r.id   = aw_q[0].id;
             r.resp = aw_q[0].resp;
             r.due  = cycle + 1 + (draw(RND_B) % 16);
+            if (b_latency != 0) r.due = cycle + b_latency;
             if (r.resp != RESP_OKAY) wr_err_bursts++;
             b_q.push_back(r);
             void'(aw_q.pop_front());
@@ -309,8 +312,8 @@ module jsd_tb_axi_mem
           end
         end
       end
-      o_wready <= !block_low(RND_W, cycle + 1) && !held(cycle + 1, 0);
-      if (held(cycle + 1, 0)) held_w_cycles++;
+      o_wready <= !block_low(RND_W, cycle + 1) && !held(cycle + 1, 0) && !held(cycle + 1, 2);
+      if (held(cycle + 1, 0) || held(cycle + 1, 2)) held_w_cycles++;
 
       // B
       if (held(cycle + 1, 1)) held_b_cycles++;

@@ -13,6 +13,20 @@ longint unsigned reads_full_cycles;  // cycles with every read credit taken, cou
 int unsigned     reset_access_held;  // accesses up in the cycle the reset fell and the one after
 int unsigned     reset_access_waiting;  // accesses waiting for PREADY when the reset fell
 
+// TIMED ACCESSES
+// Rising edges are counted from the falling edges, so that a process woken
+// at a rising edge reads the same number whatever order the simulator runs
+// it in. The marks are the edges that completed the last doorbell and the
+// last ABORT write, and the number of a rising edge equals cycle after it.
+longint unsigned falling_edges;
+longint unsigned event_mark[3];  // 0: time zero, 1: last doorbell, 2: last ABORT write
+
+always @(negedge i_clk) falling_edges++;
+
+function automatic longint unsigned rising_edge_now();
+  return falling_edges + 1;
+endfunction
+
 function automatic void fail(string what);
   errors++;
   $error("tb: %s", what);
@@ -115,7 +129,20 @@ task automatic run_test_file();
         u_apb.write(a0[11:0], a1[31:0], a2[3:0], slverr);
         if (slverr !== a3[0])
           fail($sformatf("line %0d: write 0x%03h gave PSLVERR %0b", line_no, a0, slverr));
-        if (a0[11:2] == REG_PROD_IDX[11:2] && !slverr) on_doorbell();
+        if (a0[11:2] == REG_PROD_IDX[11:2] && !slverr) begin
+          event_mark[1] = rising_edge_now();
+          on_doorbell();
+        end
+        if (a0[11:2] == REG_ABORT[11:2] && a1[0] && !slverr) event_mark[2] = rising_edge_now();
+      end
+      // The next access, with no wait state, completes at edge a1 after mark a0.
+      "at": begin
+        longint unsigned target;
+        target = (a0 < 3) ? event_mark[a0] + a1 : 0;
+        if (a0 >= 3 || rising_edge_now() + 2 > target)
+          fail($sformatf("line %0d: an access cannot complete %0d cycles after mark %0d, at edge %0d, from edge %0d",
+                         line_no, a1, a0, target, rising_edge_now()));
+        else u_apb.idle(int'(target - 2 - rising_edge_now()));
       end
       "rd": begin
         u_apb.read(a0[11:0], rdata, slverr);

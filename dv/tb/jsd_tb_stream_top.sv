@@ -247,6 +247,21 @@ module jsd_tb_stream_top
                  a[2], first);
       end
 
+      // tready low at every rising edge from a1 to a2 - 1 after mark a0. The
+      // sink decides each cycle's tready at the edge before it.
+      "outlow": begin
+        longint unsigned first, last;
+        first = event_mark[(a[0] < 3) ? a[0] : 0] + a[1];
+        last  = event_mark[(a[0] < 3) ? a[0] : 0] + a[2] - 1;
+        if (first == 0) first = 1;
+        if (a[0] >= 3 || a[2] <= a[1])
+          fail($sformatf("line %0d: no tready window from %0d to %0d after mark %0d", line_no,
+                         a[1], a[2], a[0]));
+        u_sink.set_stall(first - 1, int'(last - first + 1), int'(last - first + 1), 1);
+        u_trace.add_held(first, last);
+        $display("tb: output tready low at edges %0d to %0d", first, last);
+      end
+
       // STREAMS
       "ib": u_source.push(a[1][IN_DATA_W-1:0], a[2][IN_USER_W-1:0], a[3][0], int'(a[0]));
       "ob": u_sink.expect_beat(int'(a[0]), a[1][OUT_DATA_W-1:0], a[2][OUT_DATA_W/8-1:0], a[3][0]);

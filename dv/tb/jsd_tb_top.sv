@@ -488,6 +488,7 @@ module jsd_tb_top
         u_mem.lat_long_pct = int'(a[1]);
         if (n >= 4) u_mem.lat_min = int'(a[2]);
       end
+      "wlatency": u_mem.b_latency = int'(a[0]);
       "stall": begin
         longint unsigned first;
         // Stretches start on an aligned block of four, so the cycles outside
@@ -496,7 +497,7 @@ module jsd_tb_top
         if (a[0] == 0 || a[1] > a[0] || a[0] % 4 != 0 || a[1] % 4 != 0)
           fail($sformatf("line %0d: stall period %0d and length %0d must be multiples of four, the length at most the period",
                          line_no, a[0], a[1]));
-        u_mem.set_stall(first, int'(a[0]), int'(a[1]), int'(a[2]), a[3][1:0]);
+        u_mem.set_stall(first, int'(a[0]), int'(a[1]), int'(a[2]), a[3][2:0]);
         for (longint unsigned i = 0; i < a[2]; i++)
           if (a[1] != 0) u_trace.add_held(first + i * a[0], first + i * a[0] + a[1] - 1);
         $display("tb: output held %0d cycles of every %0d, %0d times from cycle %0d", a[1], a[0],
