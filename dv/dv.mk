@@ -319,10 +319,21 @@ DV_STREAM_SHARED := smoke_2x2_hard smoke_2x2_llr nt1_qam4 nt1_qam16_nr4 nt2_qam1
 	lookahead_4x4_16 lookahead_3x3_64 lookahead_alternate lookahead_mixed_nt8 lookahead_budget_nt \
 	lookahead_corner_4096 lookahead_abort lookahead_random lookahead_reset
 $(foreach c,$(DV_STREAM_SHARED),$(call stream_test,stream_$(c),$(DV_CASES)/$(c).scn))
-$(foreach c,$(filter-out malformed,$(basename $(notdir $(wildcard $(DV_STREAM_CASES)/*.scn)))), \
+DV_STREAM_OWN_RULES := malformed kill_slot_one_engine kill_held_random
+$(foreach c,$(filter-out $(DV_STREAM_OWN_RULES),$(basename $(notdir $(wildcard $(DV_STREAM_CASES)/*.scn)))), \
 	$(call stream_test,stream_$(c),$(DV_STREAM_CASES)/$(c).scn))
 DV_MALFORM_KINDS := kind sc early late missing extra
 $(foreach k,$(DV_MALFORM_KINDS),$(call stream_test,stream_malformed_$(k),$(DV_STREAM_CASES)/malformed.scn,--set kind=$(k)))
+
+# KILLS WITH OUTPUT STAGED
+# The rules of these scenarios that run with one engine, and random jobs
+# aborted with the output held at both engine counts. The rules at twelve
+# engines of kill_slot and kill_staged_beat come from the folders above.
+$(call stream_test,stream_kill_slot_one_engine,$(DV_STREAM_CASES)/kill_slot_one_engine.scn,,ENGINES=1)
+$(call stream_test,stream_kill_staged_beat_one_engine,$(DV_STREAM_CASES)/kill_staged_beat.scn,,ENGINES=1)
+$(call top_test,top_kill_held_random_one_engine,$(DV_CASES)/kill_held_random.scn,,ENGINES=1)
+$(call stream_test,stream_kill_held_random,$(DV_STREAM_CASES)/kill_held_random.scn)
+$(call stream_test,stream_kill_held_random_one_engine,$(DV_STREAM_CASES)/kill_held_random.scn,,ENGINES=1)
 
 # LLR ACCURACY THROUGH THE TOP LEVEL
 # The testbench dumps every write beat, and the sweep script compares the
