@@ -162,6 +162,9 @@ component                function
                          block. With ``+dump=FILE`` it logs every committed
                          write beat.
 ``jsd_tb_axi_check``     Master-side protocol checker (see below).
+``jsd_tb_kill_check``    Follows the ABORT write and the error responses and
+                         fails on a transfer that a killed job starts after
+                         its kill took effect (see below).
 ``jsd_tb_trace``         Trace port and read-order checker.
 ``jsd_tb_eng_mon``       Bound into every engine. It follows each context from
                          the load bus, the kill bits and ``o_perf_visit``, and
@@ -221,6 +224,18 @@ Checks
   write data ahead of its address, valid held with a stable payload until
   ready (concurrent assertions), and no write burst left without a response
   at the end.
+* Kills, from the interface specification (Errors, abort and kill): a kill
+  takes effect within two cycles of the ABORT write or of the error
+  response. The kill checker takes the cycle in which an ABORT write
+  completes as the kill of every rung job, and the cycle of an R or B
+  handshake with SLVERR or DECERR as the kill of that burst's job, unless
+  the job was killed before. From the third cycle after the kill, a newly
+  presented AR or AW burst of the job fails, and so does a newly presented
+  W beat of it with any ``WSTRB`` bit set. Bursts belong to the job whose registered region holds their
+  address, W beats to the oldest write burst whose data is not complete,
+  and read errors to the oldest burst of their ID. A region shared by two
+  jobs (``same=``) lets a burst pass while one of them is alive. A job that
+  retired with ABORTED while no ABORT write was seen also fails.
 * Reset: while the reset has been low for more than a cycle, every AXI valid
   and ready, ``PREADY``, ``o_irq`` and both trace valids are low. After reset,
   none of them is unknown.
@@ -264,6 +279,16 @@ An abort is written after a chosen number of dispatches. Jobs rung before it
 may retire with their own outcome or with ``ABORTED``, because the exact
 cycle of the abort against each retirement is not fixed by the test. At
 least one must be aborted, and jobs rung after it must run normally.
+
+An abort can also be placed to the cycle. ``abort at=C`` completes the
+ABORT write exactly C cycles after the edge that completed the last
+doorbell (or the last ABORT write, or time zero), and ``ring at=C`` does
+the same for a doorbell. ``tready_low`` holds the stream output low over
+exact edges, and ``hold=wdata`` of a ``stall`` holds ``wready`` alone, so
+that write beats wait behind an accepted address. With ``outcome=aborted``
+every job rung before the abort must retire with ABORTED. The kill checker
+prints the cycle of each ABORT write and whether an output or write beat
+was waiting then, and the cover point ``abort_staged`` counts those aborts.
 
 A reset in mid-traffic is applied to the block and to the memory's AXI state
 together, as the specification requires. The jobs in flight are abandoned
@@ -526,6 +551,20 @@ test                           checks
 ``top_lookahead_one_engine``   ``top_lookahead_alternate`` on a block of one
                                engine, so that plain and look-ahead contexts
                                share one pipeline
+``top_kill_slot``              four jobs (8x8 16-QAM hard and LLR, 4x5 4-QAM
+                               and 5x5 16-QAM, 19 to 27 subcarriers) aborted
+                               1,181 cycles after their doorbell, with reads
+                               answered after 2 cycles, write responses after
+                               1 and every ready high, so that a Q^H request
+                               of the second job is still on its way to the
+                               channel store when its group's matrix is
+                               written, then a job checked bit-exact
+``top_kill_held_random``       three random jobs aborted 1,400 cycles after
+                               their doorbell while ``wready`` is held low
+                               and a write beat waits (``abort_staged``), then
+                               two random jobs checked in full, at seeds 131
+                               to 133, and the same with one engine
+                               (``_one_engine``)
 =============================  ===============================================
 
 The look-ahead tests set the descriptor's ``lookahead`` bit with
@@ -1761,6 +1800,8 @@ component                  function
                            bound assumes.
 ``jsd_tb_trace``           Dispatch and release order and the latency bound,
                            as in the mm build. It sees no AXI reads here.
+``jsd_tb_kill_check``      The kill check of the mm build, on the output
+                           stream.
 =========================  ====================================================
 
 Checks
@@ -1781,6 +1822,14 @@ Checks
   beat too many or too few for the job before.
 * Status words, ``LAST_STAT``, ``IRQ_STATUS``, ``o_irq``, ``VECTORS`` and
   the build bit of ``VERSION`` as in the mm build, and the trace checks.
+* Kills, as in the mm build: from the third cycle after the ABORT write, no
+  output data beat of a killed job may be newly presented. The one null
+  beat that closes a started packet is allowed, and a beat presented
+  before and still waiting must stay unchanged, which the hold assertion
+  below checks. A beat belongs to the job of the open packet, or else to
+  the next job of its ``tuser`` entry, as in the sink. Kills by a malformed
+  record are not checked, because the rule is stated for the ABORT write
+  and the error response only.
 * Concurrent assertions on the output: ``tvalid`` held and the payload
   stable while ``tready`` is low, ``tkeep`` marking the lowest bytes, a null
   beat carrying ``tlast``, no unknown ``tvalid`` or sideband out of reset.
@@ -1914,6 +1963,30 @@ test                           checks
                                the point of ``stream_util_4x4_16``
                                (``_4x4_16``), listed as known for the same
                                input limit
+``stream_kill_slot_*``         one engine (``_one_engine``): 27 bad jobs, then
+                               4x4 16-QAM LLR, 2x3 4-QAM hard with 1/σ² per
+                               subcarrier and 4x4 16-QAM hard, all at reuse
+                               1, at ring entries 27 to 29 with the source at
+                               full rate. ``tready`` is low from 34 to 1,119
+                               cycles after their doorbell, ABORT is written
+                               at 871 and each must retire with ABORTED. A
+                               3x3 64-QAM job of 840 subcarriers at reuse 140
+                               is rung 35 cycles after the abort, so that its
+                               later groups take freed matrix slots, and is
+                               checked bit-exact
+``stream_kill_staged_beat``    one look-ahead 2x2 16-QAM LLR job, budget 16,
+                               24 subcarriers at reuse 2, with ``tready`` low
+                               from reset, aborted at cycle 470 while its
+                               first output beat waits, ``tready`` high 50
+                               cycles later. Only the waiting beat and one
+                               null beat may follow. Also with one engine
+                               (``_one_engine``)
+``stream_kill_held_random``    three random jobs aborted 1,400 cycles after
+                               their doorbell while ``tready`` is held low
+                               and an output beat waits (``abort_staged``),
+                               then two random jobs checked in full, at seeds
+                               130 to 132, and the same with one engine
+                               (``_one_engine``)
 =============================  ===============================================
 
 Status
