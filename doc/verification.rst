@@ -235,7 +235,11 @@ Checks
   address, W beats to the oldest write burst whose data is not complete,
   and read errors to the oldest burst of their ID. A region shared by two
   jobs (``same=``) lets a burst pass while one of them is alive. A job that
-  retired with ABORTED while no ABORT write was seen also fails.
+  retired with ABORTED while no ABORT write was seen also fails. The check
+  was run once in a scratch copy against three deliberately wrong
+  expectations (no W beat at all after a kill, in ``top_kill_held_random``,
+  a kill at every doorbell, in ``top_abort_mid``, and no null beat, in
+  ``stream_abort_input``), and it failed each run.
 * Reset: while the reset has been low for more than a cycle, every AXI valid
   and ready, ``PREADY``, ``o_irq`` and both trace valids are low. After reset,
   none of them is unknown.

@@ -181,7 +181,7 @@ module jsd_tb_kill_check
         count = 0;
         aborts++;
         foreach (all.list[j]) if (all.list[j].ring_cycle != 0 && kill(j)) count++;
-        $display("kill: ABORT written at cycle %0d, kills %0d rung jobs", cycle, count);
+        $display("kill: ABORT written at cycle %0d, %0d jobs rung before it", cycle, count);
         if (STREAM ? (i_tvalid && !i_tready) : (i_wvalid && !i_wready)) begin
           staged_aborts++;
           $display("kill: %s beat waiting since cycle %0d", STREAM ? "output" : "write",
