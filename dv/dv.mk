@@ -270,10 +270,10 @@ $(call unit_test,sva_csr,csr,,$$(DV_FORMAL_CSR_BIND))
 # (+port_log=FILE) writes a cycle log of the port handshakes, for comparing
 # the traffic of two simulators.
 DV_TB := dv/tb
-DV_TB_COMMON := $(addprefix $(DV_TB)/jsd_tb_,pkg.sv apb.sv axi_mem.sv axi_check.sv trace.sv) \
+DV_TB_COMMON := $(addprefix $(DV_TB)/jsd_tb_,pkg.sv apb.sv axi_mem.sv axi_check.sv kill_check.sv trace.sv) \
 	$(DV_FORMAL_ENG_FLOW_BIND) $(addprefix $(DV_TB)/jsd_tb_,perf_pkg.sv eng_mon.sv eng_bind.sv \
 	perf_window.sv cover.sv port_log.sv) -I$(DV_TB)
-DV_STREAM_TB_COMMON := $(addprefix $(DV_TB)/jsd_tb_,pkg.sv apb.sv trace.sv axis_source.sv axis_sink.sv) \
+DV_STREAM_TB_COMMON := $(addprefix $(DV_TB)/jsd_tb_,pkg.sv apb.sv kill_check.sv trace.sv axis_source.sv axis_sink.sv) \
 	$(DV_FORMAL_ENG_FLOW_BIND) -I$(DV_TB)
 DV_TOP_SOURCES = -f rtl/jsd_mm.f -f rtl/macros/jsd_macros_sim.f $(DV_TB_COMMON) $(DV_TB)/jsd_tb_top.sv
 DV_STREAM_SOURCES = -f rtl/jsd_stream.f -f rtl/macros/jsd_macros_sim.f $(DV_STREAM_TB_COMMON) \
@@ -290,10 +290,10 @@ $(call sim_test_rule,tb_trace,jsd_tb_trace_test,,$(addprefix $(DV_TB)/jsd_tb_,pk
 $(call sim_test_rule,tb_axis,jsd_tb_axis_test,,$(addprefix $(DV_TB)/jsd_tb_,pkg.sv axis_source.sv axis_sink.sv axis_test.sv))
 
 # $(1) rule, $(2) scenario, $(3) generator options, $(4) parameters, $(5) more
-# sources. The list's seed replaces the scenario's own.
+# sources (top_test only). The list's seed replaces the scenario's own.
 top_test = $(call sim_test_rule,$(1),jsd_tb_top,$(4) TEST_FILE=\"$$(TEST_DIR)/test.tst\",$$(DV_TOP_SOURCES) $(5),, \
 	$$(DV_GEN) $(2) --seed $$(SEED) $(3) -o $$(TEST_DIR)/test.tst)
-stream_test = $(call sim_test_rule,$(1),jsd_tb_stream_top,TEST_FILE=\"$$(TEST_DIR)/test.tst\",$$(DV_STREAM_SOURCES),, \
+stream_test = $(call sim_test_rule,$(1),jsd_tb_stream_top,$(4) TEST_FILE=\"$$(TEST_DIR)/test.tst\",$$(DV_STREAM_SOURCES),, \
 	$$(DV_GEN) $(2) --build stream --seed $$(SEED) $(3) -o $$(TEST_DIR)/test.tst)
 
 # TOP LEVEL OF THE MM BUILD
@@ -324,10 +324,21 @@ DV_STREAM_SHARED := smoke_2x2_hard smoke_2x2_llr nt1_qam4 nt1_qam16_nr4 nt2_qam1
 	lookahead_4x4_16 lookahead_3x3_64 lookahead_alternate lookahead_mixed_nt8 lookahead_budget_nt \
 	lookahead_corner_4096 lookahead_abort lookahead_random lookahead_reset
 $(foreach c,$(DV_STREAM_SHARED),$(call stream_test,stream_$(c),$(DV_CASES)/$(c).scn))
-$(foreach c,$(filter-out malformed,$(basename $(notdir $(wildcard $(DV_STREAM_CASES)/*.scn)))), \
+DV_STREAM_OWN_RULES := malformed kill_slot_one_engine kill_held_random
+$(foreach c,$(filter-out $(DV_STREAM_OWN_RULES),$(basename $(notdir $(wildcard $(DV_STREAM_CASES)/*.scn)))), \
 	$(call stream_test,stream_$(c),$(DV_STREAM_CASES)/$(c).scn))
 DV_MALFORM_KINDS := kind sc early late missing extra
 $(foreach k,$(DV_MALFORM_KINDS),$(call stream_test,stream_malformed_$(k),$(DV_STREAM_CASES)/malformed.scn,--set kind=$(k)))
+
+# KILLS WITH OUTPUT STAGED
+# The rules of these scenarios that run with one engine, and random jobs
+# aborted with the output held at both engine counts. The rules at twelve
+# engines of kill_slot and kill_staged_beat come from the folders above.
+$(call stream_test,stream_kill_slot_one_engine,$(DV_STREAM_CASES)/kill_slot_one_engine.scn,,ENGINES=1)
+$(call stream_test,stream_kill_staged_beat_one_engine,$(DV_STREAM_CASES)/kill_staged_beat.scn,,ENGINES=1)
+$(call top_test,top_kill_held_random_one_engine,$(DV_CASES)/kill_held_random.scn,,ENGINES=1)
+$(call stream_test,stream_kill_held_random,$(DV_STREAM_CASES)/kill_held_random.scn)
+$(call stream_test,stream_kill_held_random_one_engine,$(DV_STREAM_CASES)/kill_held_random.scn,,ENGINES=1)
 
 # LLR ACCURACY THROUGH THE TOP LEVEL
 # The testbench dumps every write beat, and the sweep script compares the
