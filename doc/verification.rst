@@ -1936,10 +1936,9 @@ test                           checks
                                jobs right behind, with the jobs after each
                                checked bit-exact
 ``stream_abort_stalled_next``  an abort of a 2x2 reuse-1 job at full input
-                               rate, then a job rung after it. Known failure:
-                               ``a_grant_in_order`` of ``jsd_disp`` fires at
-                               the first dispatch of the second job, while
-                               every port check passes
+                               rate, then a job rung after it, whose first
+                               vector takes the tag of the last grant 64
+                               entries later
 ``stream_util_4x4_16``         engine utilization at 4x4 16-QAM LLR, budget
                                32, 12 dB, reuse 4, source at full rate and
                                sink ready low 25%, counted by the
