@@ -18,7 +18,7 @@ sys.path.insert(0, str(ROOT / "dv"))
 
 from run_tests import ListError, failure, read_list, run_all, summary  # noqa: E402
 
-TARGET = 90.0
+TARGET = 90  # percent of lines and of branches, for the total and each unit
 UNITS = ["csr", "dma", "hbuf", "qrd", "qhy", "disp", "pen", "eng", "llr", "rob", "sif", "top"]
 TOPS = ("jsd_tb_top", "jsd_tb_stream_top")
 TOP_RULES = ("top_", "stream_")  # the first test of each starts its build at once
@@ -227,14 +227,38 @@ def report(counts, groups, missed, rules, title, out):
     misses = [g for g in sorted(groups) if not groups[g]]
     print(f"covergroup bins: {len(groups) - len(misses)} of {len(groups)} hit"
           + (f", missed: {', '.join(misses)}" if misses else ""))
+    return total, misses
+
+
+def below_target(name, lines_hit, lines, branches_hit, branches, *_):
+    # Whole numbers, so that a figure that rounds to the target still fails it.
+    return [f"{name} {kind} at {percent(hit, count):.2f}% ({hit} of {count}) are below the {TARGET}% target"
+            for kind, hit, count in (("lines", lines_hit, lines), ("branches", branches_hit, branches))
+            if 100 * hit < TARGET * count]
+
+
+def verdict(counts, total, misses, rules, points, partial):
+    """Every reason why the data misses the target, one line each."""
+    reasons = below_target("total", *total)
+    for unit in sorted(counts):
+        reasons += below_target(unit, *counts[unit])
+    reasons += [f"covergroup bin {bin_name} was never hit" for bin_name in misses]
+
+    # A run of some tests may not elaborate the file of an exclusion, so
+    # there only an exclusion whose file has points in the data is judged.
+    files = {fields.get("f", "") for fields, _ in points}
+    modules = {fields.get("page", "").partition("/")[2] for fields, _ in points}
     for rule in (r for r in rules if not r["points"]):
-        print(f"exclusion line {rule['line']} matched nothing: {rule['where']} | {rule['code']}")
-    below = [u for u, c in sorted(counts.items()) if min(percent(*c[:2]), percent(*c[2:4])) < TARGET]
-    if below:
-        print(f"units below the {TARGET:.0f}% target: {', '.join(below)}")
-    line_pct, branch_pct = percent(*total[:2]), percent(*total[2:4])
-    print(f"coverage: lines {line_pct:.1f}%, branches {branch_pct:.1f}%, target {TARGET:.0f}% "
-          f"{'met' if min(line_pct, branch_pct) >= TARGET else 'NOT MET'}; report in {out}")
+        where = rule["where"]
+        present = where.split()[1] in modules if where.startswith("module ") else \
+            any(fnmatch.fnmatch(path, where) for path in files)
+        text = f"{where} | {rule['code']} ({rule['reason']})"
+        if partial and not present:
+            print(f"coverage: exclusion line {rule['line']} not judged, no point of its file in "
+                  f"this run: {text}")
+        else:
+            reasons.append(f"exclusion line {rule['line']} matches nothing: {text}")
+    return reasons
 
 
 # RUN
@@ -332,7 +356,14 @@ def run(args, cov_dir):
         raise CoverageError("the merged data holds no covergroup bin of the top-level tests")
     engines = {"mm": args.engines, "stream": args.stream_engines}
     title = ", ".join(f"{b} top with {engines.get(b, '?')} engines" for b in builds)
-    report(counts, groups, missed, rules, title, cov_dir / f"{tag}_report.txt")
+    out = cov_dir / f"{tag}_report.txt"
+    total, misses = report(counts, groups, missed, rules, title, out)
+    reasons = verdict(counts, total, misses, rules, points, bool(args.only))
+    for reason in reasons:
+        print(f"coverage: {reason}")
+    line_pct, branch_pct = percent(*total[:2]), percent(*total[2:4])
+    print(f"coverage: lines {line_pct:.1f}%, branches {branch_pct:.1f}%, target {TARGET}% "
+          f"{'NOT MET' if reasons else 'met'}; report in {out}")
 
     # Each stamp holds the build's wall time and CPU time in seconds. Builds
     # of earlier runs that this one reused are not counted.
@@ -346,6 +377,10 @@ def run(args, cov_dir):
         print(f"coverage: {len(built)} builds of this run took {sum(built.values())} s together "
               f"({cpu} s of CPU)"
               + (f", the top levels {', '.join(tops)}" if tops else ""))
+    if reasons:
+        print(f"coverage: failed, the target is not met for the {len(reasons)} "
+              f"reason{'s' if len(reasons) > 1 else ''} above")
+        return 1
     return status
 
 
