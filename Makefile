@@ -233,11 +233,12 @@ formal:
 
 # COVERAGE
 # Line and branch coverage of the unit and top-level tests of every shipped
-# build, with the test plan's covergroups, merged into one report. A figure
-# below the target is printed and does not fail the run. A failed test fails
-# it, and so does any line of a test's data, of the merge or of the report
-# that cannot be read. A test of the stream list with the rule and seed of an
-# mm test runs once.
+# build, with the test plan's covergroups, merged into one report. The run
+# fails when the total or a unit is below the target of lines or branches,
+# when a covergroup bin is never hit, when an exclusion matches no point,
+# when a test fails that is not a known issue, and when any line of a test's
+# data, of the merge or of the report cannot be read. A test of the stream
+# list with the rule and seed of an mm test runs once.
 COV_BUILDS ?= $(BUILDS)
 COV_STREAM_ENGINES ?= 2
 

@@ -1217,19 +1217,35 @@ How the figures are counted:
   ``JSD_STREAM`` parts of ``jsd_top``, ``jsd_csr`` and ``jsd_csr_ring``)
   count in their unit like the others. The macro models are not part of
   it.
+* A unit counts the files of its name and of its submodules (``jsd_qrd``
+  holds every ``jsd_qrd_*`` file). The common modules count as one unit.
 * The target is 90% of the lines and 90% of the branches, for the total
-  and for each unit. A figure below it is printed, with the units below it,
-  and does not fail the run.
-* The run fails when a test fails that is neither a known issue of the list
-  nor listed in ``dv/cov/known.txt``, when a passed test left no data, when a module with procedural code was
-  never elaborated, or when the merged data or a source line cannot be read.
+  and for each unit, and every covergroup bin of the cover points hit.
+
+The run fails, with a line for each reason, when:
+
+* the lines or the branches of the total or of a unit are below the target,
+* a covergroup bin was never hit,
+* an exclusion excludes no line or branch point of the merged data,
+* a test fails that is neither a known issue of the list nor listed in
+  ``dv/cov/known.txt``,
+* a passed test left no data, or a module with procedural code was never
+  elaborated,
+* the merged data or a source line cannot be read.
+
+A run of some tests (``TESTS=...``) is held to the same target with the
+data of those tests alone, so it fails on a unit that they do not cover in
+full. Only an exclusion whose file has points in that data is judged there,
+and the others are printed as not judged.
 
 Exclusions
 ~~~~~~~~~~
 
 Exclusions are listed in ``dv/cov/exclusions.txt`` by file and code text, or
 by function name, never by line number, so they follow the RTL as it
-changes. An exclusion that no longer matches anything is printed.
+changes. An exclusion that excludes no line or branch point fails the run
+and is printed with its text and reason, so that an exclusion whose reason
+no longer describes the RTL is removed.
 
 ====================================  ===========================  ====================================
 file                                  code                         reason
@@ -1239,7 +1255,7 @@ file                                  code                         reason
                                                                    never run in simulation
 ``rtl/core/jsd_csr_ring.sv``          ``default`` of the launcher  the state register is reset to
                                       state                        ``L_IDLE`` and only loaded with its
-                                                                   six named states
+                                                                   seven named states
 ``rtl/core/jsd_dma_ypack.sv``         ``default`` of the state     the state register is reset to
                                                                    ``S_RUN`` and only loaded with its
                                                                    three named states
