@@ -378,8 +378,7 @@ def run(args, cov_dir):
               f"({cpu} s of CPU)"
               + (f", the top levels {', '.join(tops)}" if tops else ""))
     if reasons:
-        print(f"coverage: failed, the target is not met for the {len(reasons)} "
-              f"reason{'s' if len(reasons) > 1 else ''} above")
+        print(f"coverage: FAILED for the {len(reasons)} reason{'s' if len(reasons) > 1 else ''} above")
         return 1
     return status
 
