@@ -1260,19 +1260,35 @@ How the figures are counted:
   ``JSD_STREAM`` parts of ``jsd_top``, ``jsd_csr`` and ``jsd_csr_ring``)
   count in their unit like the others. The macro models are not part of
   it.
+* A unit counts the files of its name and of its submodules (``jsd_qrd``
+  holds every ``jsd_qrd_*`` file). The common modules count as one unit.
 * The target is 90% of the lines and 90% of the branches, for the total
-  and for each unit. A figure below it is printed, with the units below it,
-  and does not fail the run.
-* The run fails when a test fails that is neither a known issue of the list
-  nor listed in ``dv/cov/known.txt``, when a passed test left no data, when a module with procedural code was
-  never elaborated, or when the merged data or a source line cannot be read.
+  and for each unit, and every covergroup bin of the cover points hit.
+
+The run fails, with a line for each reason, when:
+
+* the lines or the branches of the total or of a unit are below the target,
+* a covergroup bin was never hit,
+* an exclusion excludes no line or branch point of the merged data,
+* a test fails that is neither a known issue of the list nor listed in
+  ``dv/cov/known.txt``,
+* a passed test left no data, or a module with procedural code was never
+  elaborated,
+* the merged data or a source line cannot be read.
+
+A run of some tests (``TESTS=...``) is held to the same target with the
+data of those tests alone, so it fails on a unit that they do not cover in
+full. Only an exclusion whose file has points in that data is judged there,
+and the others are printed as not judged.
 
 Exclusions
 ~~~~~~~~~~
 
 Exclusions are listed in ``dv/cov/exclusions.txt`` by file and code text, or
 by function name, never by line number, so they follow the RTL as it
-changes. An exclusion that no longer matches anything is printed.
+changes. An exclusion that excludes no line or branch point fails the run
+and is printed with its text and reason, so that an exclusion whose reason
+no longer describes the RTL is removed.
 
 ====================================  ===========================  ====================================
 file                                  code                         reason
@@ -1282,7 +1298,7 @@ file                                  code                         reason
                                                                    never run in simulation
 ``rtl/core/jsd_csr_ring.sv``          ``default`` of the launcher  the state register is reset to
                                       state                        ``L_IDLE`` and only loaded with its
-                                                                   six named states
+                                                                   seven named states
 ``rtl/core/jsd_dma_ypack.sv``         ``default`` of the state     the state register is reset to
                                                                    ``S_RUN`` and only loaded with its
                                                                    three named states
@@ -1292,6 +1308,51 @@ file                                  code                         reason
 
 Results
 ~~~~~~~
+
+The figures below were measured by ``make coverage JOBS=3
+COV_BUILD_JOBS=1 COV_TOP_BUILD_JOBS=1`` over both test lists, on the RTL
+with the carried state write of the enumerator, the end-marker report and
+the early CORDIC directions. The run passed. It ran 313 tests, and 307
+passed. The six that failed are known issues of the lists, and their data
+is left out:
+
+* ``top_rate_r1_2x2``, ``top_rate_r1_4x4`` and their steady versions
+  stopped on their dispatch-rate checks, which are sized for 12 engines.
+* ``top_result_bus_hold_end_run_long`` and
+  ``stream_result_bus_hold_end_run_long`` reached 0 of the 25 required on
+  their ``end_run_open`` cover figure.
+
+==============  ============  ======  ============  ======  ========
+unit            lines         %       branches      %       excluded
+                                                            points
+==============  ============  ======  ============  ======  ========
+common          64 / 64       100.0   54 / 54       100.0   23
+``jsd_csr``     172 / 172     100.0   114 / 116     98.3    1
+``jsd_disp``    150 / 150     100.0   119 / 122     97.5    0
+``jsd_dma``     241 / 241     100.0   234 / 234     100.0   1
+``jsd_eng``     737 / 737     100.0   168 / 168     100.0   0
+``jsd_hbuf``    85 / 85       100.0   78 / 78       100.0   0
+``jsd_llr``     177 / 177     100.0   64 / 64       100.0   0
+``jsd_pen``     227 / 234     97.0    76 / 78       97.4    0
+``jsd_qhy``     170 / 172     98.8    79 / 80       98.8    0
+``jsd_qrd``     412 / 419     98.3    176 / 180     97.8    1
+``jsd_rob``     255 / 255     100.0   144 / 144     100.0   0
+``jsd_sif``     133 / 133     100.0   124 / 124     100.0   0
+``jsd_top``     18 / 18       100.0   4 / 4         100.0   0
+total           2841 / 2857   99.4    1434 / 1446   99.2    26
+==============  ============  ======  ============  ======  ========
+
+Every unit is above the target, and ``jsd_pen`` is the lowest in both
+lines and branches. All 126 covergroup bins were hit. Each of the five
+exclusions matched (14 points in ``auto_macro_depth``, 9 in
+``auto_macro_width`` and one in each ``default`` arm). The 20 points not
+hit are listed with their code in the run's report. The run took 28
+minutes of wall time on the shared 8-core machine, at load averages of 2
+to 25 where they were sampled. Its 38 builds took 2,676 s together, the mm
+top 325 s and the stream top 265 s, each with one compile job.
+
+Earlier runs
+^^^^^^^^^^^^
 
 The figures below were measured by ``make coverage JOBS=8`` over the unit
 builds and the top-level build with 2 engines. Every test passed except
