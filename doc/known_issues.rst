@@ -177,8 +177,8 @@ unit's ports by ``make mutants_equiv``, which passes as a whole, and one
 Weaknesses
 ----------
 
-* ``jsd_pen`` was the least covered unit on the 1.1 RTL (197 of 204 lines
-  and 72 of 74 branches in ``make coverage``). Its missed lines and
+* ``jsd_pen`` is the least covered unit (227 of 234 lines and 76 of 78
+  branches in ``make coverage``). Its missed lines and
   branches have not been read yet, so none is reached by a new test or
   excluded with a reason. The old S4 state write now stands in ``jsd_pen``
   as a simulation-only reference under ``ifndef SYNTHESIS``, which the
