@@ -734,6 +734,49 @@ added.
        ``sva_eng_lookahead`` and every ``unit_eng_*`` test run the
        assertions.
 
+Kill release
+------------
+
+Two faults in the way a killed job gives up its work were found after
+release 1.1 in top-level runs, and were then looked for at every other
+count that frees a resource and every slice in front of a port.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Cover
+   * - K1. A group's Q^H request is still in ``jsd_qhy`` or pending in
+       ``jsd_hbuf`` when its job is killed. The killed vectors pop their R
+       requests without a read, the count of the slot reaches zero, the
+       QR writes the matrix, and the slot is freed and granted to a later
+       job while the request still names it. In the stream build at one
+       engine the input then stops for good.
+     - high
+     - Every slot carries a flag that is set at its grant and cleared when
+       the store answers the group's Q^H request. A slot is freed by its
+       count only with the flag clear. A group killed before it sent its
+       request keeps its slot until its job end.
+     - ``unit_hbuf_qh_held``, ``sva_hbuf_qh_held``, ``make
+       formal_hbuf_bmc15`` (``a_hbuf_qh_slot_held``), ``top_kill_slot``
+       and ``stream_kill_slot_one_engine``.
+   * - K2. Stream build, output held low. A job's first beat waits at the
+       port and its next beat sits in the second entry of the output
+       slice when the job is killed. Once the first beat is taken the
+       staged data beat is presented, more than two cycles after the
+       kill, and a staged ``tlast`` beat ends the packet with no null
+       beat.
+     - medium
+     - ``jsd_sif_out`` has its own two-entry slice. A staged data beat
+       whose job is dead when it moves up is presented as the null beat,
+       which also closes the packet.
+     - ``unit_sif_staged_kill``, ``stream_kill_staged_beat`` and its
+       one-engine and random variants, and the kill check of both
+       top-level testbenches.
+
 Registers without reset
 -----------------------
 
