@@ -738,8 +738,15 @@ Kill release
 ------------
 
 Two faults in the way a killed job gives up its work were found after
-release 1.1 in top-level runs, and were then looked for at every other
-count that frees a resource and every slice in front of a port.
+release 1.1 in top-level runs (rows K1 and K2). The same two patterns, a
+count that a kill drops while another request still names its resource
+and data of a killed job staged in front of a port, were then looked for
+by reading the DMA, the stream input, ``jsd_qhy``, the dispatcher, the
+entries of the reorder buffer, the kill paths of the engine and the
+register block, and in about 340 random top-level runs with an abort, an
+error response or a malformed record. No further case was found. The
+scaling stages of the reorder buffer, the enumerator, the soft-output
+unit and the QR's internals were not read for them.
 
 .. list-table::
    :header-rows: 1
