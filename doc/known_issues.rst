@@ -309,3 +309,22 @@ Weaknesses
   after their dispatch at budget 1 (``make test VARIANT=stream
   TESTS=stream_malformed_all_s70``). The specification sets no bound for
   them, and the test passes.
+* A group killed before it sent its Q^H request keeps its matrix slot until
+  its job end, because nothing else tells ``jsd_hbuf`` that the request
+  will never come. After a kill, slots for the next job can therefore free
+  later than before. No test measures the delay.
+* In the mm build, after an error response in cycle c, the zero-filled last
+  beat of the H packer reaches ``jsd_hbuf`` in cycle c+4, the same cycle as
+  the kill bit from ``jsd_csr``, so the staging drops it with no margin. A
+  register added on either path would send a zero matrix into the QR, which
+  would still be freed at the job end and reach no port. Found by reading.
+* The kill check of the top-level testbenches covers the ``ABORT`` write and
+  AXI error responses. A kill by a malformed stream record is not checked
+  for the two-cycle reach, because the specification names no cycle to
+  count from for it.
+* ``a_jobend_no_qh_waiting`` of ``jsd_hbuf`` has not been seen to fail on a
+  planted fault.
+* The scenario generator takes a stream output ``ready_low`` above 25%,
+  where the output path accepts data less often than the latency bound
+  assumes, yet the trace check still applies the bound. Random kill runs at
+  60% and 90% failed on it.
