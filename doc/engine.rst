@@ -787,8 +787,10 @@ the registered probe phase through the cut masks and the staircase step.
 Those registers now also feed the two bisection steps of the state write,
 and the same path fell from +233.9 to +69.2 ps in the engine alone over
 the two changes, so the added load is the likely cause. It was not traced
-further. Only the level state was aimed at by this change, and no path of
-this table has been laid out on this RTL.
+further. Only the level state was aimed at by this change. The engine
+alone has since been laid out on this RTL, and every path in it meets
+setup at WC by 322.9 ps or more (Jungfrau-SD implementation, section
+Layout after release 1.1).
 
 The stream build's full synthesis (``make synth VARIANT=stream``) has not
 been completed on this RTL. Its one run was stopped by the kernel for lack

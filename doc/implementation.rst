@@ -455,7 +455,10 @@ Every unit was laid out by ``make pnr JOBS=3`` on the release RTL, in one
 call for each build (``VARIANT=stream`` for the stream build), run side by
 side with the config and macro placement described above. Each call
 synthesized and laid out every unit and QR part, proved every netlist and
-ran the netlist tests, and both passed. A unit is synthesized alone with
+ran the netlist tests, and both passed. Every unit of the table has changed
+since and was laid out again, ``jsd_csr``, ``jsd_dma`` and ``jsd_qhy`` on
+the 1.1 RTL (section Release 1.1) and the others on the current RTL
+(section Layout after release 1.1). A unit is synthesized alone with
 the parameters that ``jsd_top`` gives it in the build, which differ from
 the defaults only for the dispatcher of the stream build (``OUT_BYTES`` =
 8, the byte width of its output beat). The units shared by the two builds
@@ -659,7 +662,10 @@ of a column buffer macro, whose hold time is 50 ps. This is the case of
 ``jsd_dma``, so the config repairs the steps with the same 25 ps hold
 margin. The table gives the parts as laid out by the ``make pnr`` call of
 the mm build on the release RTL, with its times. The stream call laid out
-the same netlists to the same figures.
+the same netlists to the same figures. The loader and the top have not
+changed since, and their rows stand. The steps were laid out again with the
+early CORDIC directions, step 0 in "Sorted QR (jsd_qrd)", section Layout
+and proof by part, and steps 1 to 3 in section Layout after release 1.1.
 
 .. list-table::
    :header-rows: 1
@@ -996,8 +1002,10 @@ the layout figure beside them where we have one.
 Equivalence and netlist test results
 ------------------------------------
 
-Each unit's synthesized and routed netlists were proved against its RTL by
-the ``pnr-equiv`` step of the two ``make pnr`` calls of the layout table,
+These proofs and netlist tests were run on the release 1.0 RTL, and the
+later ones are in sections Release 1.1 and Layout after release 1.1. Each
+unit's synthesized and routed netlists were proved against its RTL by the
+``pnr-equiv`` step of the two ``make pnr`` calls of the layout table,
 on the same netlists, with the parameters that ``jsd_top`` gives the unit
 in its build. The checker ran with two threads (``EQUIV_THREADS=2``), and
 times are wall-clock. Times are those of the mm call, or of the stream call
@@ -1073,6 +1081,9 @@ and the proofs of the loader and the top treat the x of a default branch in
 the RTL as a don't-care. The figures are those of the ``make pnr`` call of the
 mm build, with the checker on two threads, on the netlists of the table in
 "Sorted QR layout by part". The stream call proved the same netlists.
+The rows of the loader and the top stand for the current RTL, and the steps
+were proved again with the early CORDIC directions (section Layout after
+release 1.1).
 
 .. list-table::
    :header-rows: 1
@@ -1116,8 +1127,10 @@ leaf update). ``jsd_hbuf``, ``jsd_rob`` and ``jsd_qrd`` are unchanged, and
 their release 1.0 layouts and proofs above stand for them. The changed units
 were synthesized, laid out and proved again on the 1.1 RTL with ``make
 pnr-layout`` and ``make pnr-equiv`` (``UNITS=...``, JOBS=3 and 2), in both
-builds. ``make pnr-netlist``, which needs the routed netlist of every unit
-and QR part, was not run on the 1.1 RTL.
+builds. ``make pnr-netlist`` was not run on the 1.1 RTL. The rows of
+``jsd_csr``, ``jsd_dma`` and ``jsd_qhy`` below stand for the current RTL.
+Those of ``jsd_eng``, ``jsd_disp`` and ``jsd_sif`` describe the 1.1 RTL and
+have been superseded (section Layout after release 1.1).
 
 Synthesis of each changed unit alone (``make synth-units``, the runs inside
 the layout calls):
@@ -1251,6 +1264,256 @@ The same path meets by +48.1 ps in the engine's own synthesis and by
 +248.1 ps in its layout. The full run's wire model charges the fan-out of
 the context select (32 level entries of about 200 bits each) by the area of
 the whole netlist (section "Synthesis and layout timing").
+
+Layout after release 1.1
+------------------------
+
+These units changed after the 1.1 layouts, and each was laid out and proved
+again on the current RTL:
+
+- ``jsd_eng``, whose enumerator now writes its level state from the
+  outcomes carried from S2 and keeps the zig-zag levels of the next probe
+  pair, and whose result lanes form the metric difference by carry-select;
+- ``jsd_disp`` and ``jsd_rob``, with the end-marker report of the reorder
+  buffer and its charge in the admission, in both builds;
+- the QR steps, with the early CORDIC directions ("Sorted QR (jsd_qrd)",
+  section "Stage timing");
+- ``jsd_hbuf``, which holds a matrix slot until its group's Q^H request is
+  answered, and the stream egress ``jsd_sif_out``, which presents a staged
+  output beat of a killed job as the null beat.
+
+``jsd_csr``, ``jsd_dma``, ``jsd_qhy`` and the QR's loader and top have not
+changed since their layouts in sections Release 1.1 and Layout results,
+which stand for them. ``jsd_top`` changed only in its wiring, which the
+netlist tests cover.
+
+Each unit was laid out with ``make pnr-layout`` and proved with ``make
+pnr-equiv`` (``UNITS=...``, ``JOBS=3``, and ``VARIANT=stream`` for the
+stream rows), one unit at a time. The engine and the reorder buffer are the
+same design in both builds and were laid out once, in the mm build, as in
+the earlier runs. So were the QR steps, for the same reason. ``jsd_hbuf``
+is also the same in both, and its two runs gave the same netlist and the
+same layout figures. The QR was synthesized again with its parts kept
+(``make qrd-synth``, 54 s), and every part came out with the cells and
+slack of the run in "Sorted QR (jsd_qrd)", section "Built for layout by
+part". Steps 1 to 3 were laid out with ``make qrd-pnr PART="step1 step2
+step3"`` and proved with ``make qrd-equiv`` with both netlists. Step 0 had
+been laid out and proved on the same RTL before (same document, section
+"Layout and proof by part"). Then ``make pnr-netlist`` ran in each build. The runs shared the machine at
+a load average of 10 to 27 on 8 cores, so their times do not compare with
+those of other sections.
+
+Layout (``make pnr-layout``, and ``make qrd-pnr`` for the steps), slacks in
+ps. The times are those of the layout alone, without the synthesis before
+it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Build
+     - Cells (macros)
+     - Nets routed
+     - Router violations
+     - WC setup / hold
+     - BC setup / hold
+     - Skew (ps)
+     - Time (s)
+     - Result
+   * - ``jsd_eng``
+     - both
+     - 198,158 (21)
+     - 207,002 of 207,002
+     - 0
+     - +322.9 / +38.1
+     - +416.2 / +12.8
+     - 33.2
+     - 293
+     - passed
+   * - ``jsd_rob``
+     - both
+     - 87,422 (12)
+     - 98,802 of 98,802
+     - 0
+     - +706.3 / +14.2
+     - +1178.1 / +3.6
+     - 29.7
+     - 234
+     - passed
+   * - ``jsd_disp``
+     - mm
+     - 34,681 (0)
+     - 36,969 of 36,969
+     - 0
+     - +100.6 / +16.4
+     - +311.9 / +12.8
+     - 16.5
+     - 87
+     - passed
+   * - ``jsd_disp``
+     - stream
+     - 33,949 (0)
+     - 36,246 of 36,246
+     - 0
+     - +95.0 / +12.6
+     - +307.6 / +11.4
+     - 17.5
+     - 81
+     - passed
+   * - ``jsd_hbuf``
+     - mm
+     - 41,812 (18)
+     - 49,861 of 49,861
+     - 0
+     - +686.5 / +22.7
+     - +1154.6 / +4.0
+     - 28.7
+     - 96
+     - passed
+   * - ``jsd_hbuf``
+     - stream
+     - 41,812 (18)
+     - 49,861 of 49,861
+     - 0
+     - +686.5 / +22.7
+     - +1154.6 / +4.0
+     - 28.7
+     - 88
+     - passed
+   * - ``jsd_sif``
+     - stream
+     - 21,006 (6)
+     - 21,820 of 21,820
+     - 0
+     - +315.7 / +26.4
+     - +411.6 / +10.8
+     - 21.8
+     - 68
+     - passed
+   * - ``jsd_qrd_step``, step 1
+     - both
+     - 118,210 (22)
+     - 141,790 of 141,790
+     - 0
+     - +223.8 / +37.8
+     - +948.8 / +9.4
+     - 29.2
+     - 143
+     - passed
+   * - ``jsd_qrd_step``, step 2
+     - both
+     - 95,731 (9)
+     - 110,472 of 110,472
+     - 0
+     - +234.6 / +44.1
+     - +946.3 / +12.6
+     - 21.0
+     - 114
+     - passed
+   * - ``jsd_qrd_step``, step 3
+     - both
+     - 45,833 (5)
+     - 52,232 of 52,232
+     - 0
+     - +251.0 / +60.1
+     - +947.2 / +8.1
+     - 24.3
+     - 80
+     - passed
+
+The unit syntheses inside these calls gave the engine -65.5 ps (the clip
+level of ``jsd_llr``, Known issues), while every path of its layout meets
+by 322.9 ps or more at WC, and every other unit a positive slack (``jsd_rob`` +16.5 ps,
+``jsd_disp`` +108.9 ps in the mm build and +35.7 ps in the stream build,
+``jsd_hbuf`` +484.8 ps and ``jsd_sif`` +210.9 ps). The engine's tree was
+built to 30 ps and every other to 40 ps.
+
+The least hold slacks at BC are in ``jsd_rob`` (3.6 ps) and ``jsd_hbuf``
+(4.0 ps), both on a register into the data pins of a macro
+(``u_scale.row_data_r`` into a row macro of ``u_rows``, and ``qin_r`` into
+the R store), whose hold time is 50 ps, as in the earlier runs.
+
+Proofs (``make pnr-equiv``, and ``make qrd-equiv NETLIST=synth`` and
+``NETLIST=routed`` for the steps), with the checker on two threads. The
+proofs of ``jsd_rob``, ``jsd_disp``, ``jsd_hbuf`` and ``jsd_sif`` treat the
+x of a default branch in the RTL as a don't-care. The RTL of the engine and
+of the steps has no such x.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Build
+     - Synthesized netlist
+     - Routed netlist
+   * - ``jsd_eng``
+     - both
+     - proved, 138 s
+     - proved, 110 s
+   * - ``jsd_rob``
+     - both
+     - proved, 42 s
+     - proved, 51 s
+   * - ``jsd_disp``
+     - mm
+     - proved, 11 s
+     - proved, 10 s
+   * - ``jsd_disp``
+     - stream
+     - proved, 11 s
+     - proved, 10 s
+   * - ``jsd_hbuf``
+     - mm
+     - proved, 6 s
+     - proved, 6 s
+   * - ``jsd_hbuf``
+     - stream
+     - proved, 7 s
+     - proved, 6 s
+   * - ``jsd_sif``
+     - stream
+     - proved, 7 s
+     - proved, 6 s
+   * - ``jsd_qrd_step``, step 1
+     - both
+     - proved, 88 s
+     - proved, 85 s
+   * - ``jsd_qrd_step``, step 2
+     - both
+     - proved, 76 s
+     - proved, 58 s
+   * - ``jsd_qrd_step``, step 3
+     - both
+     - proved, 27 s
+     - proved, 23 s
+
+Netlist tests (``make pnr-netlist`` and ``make pnr-netlist
+VARIANT=stream``), each on the one-engine top of its build:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Top synthesized
+     - ``back_to_back``
+     - Reset from x
+   * - mm
+     - 893,316 cells, 201,831 registers, 83 s
+     - passed, 34 vectors dispatched and released, 9 s
+     - passed, all 10 control outputs known, 3 s
+   * - stream
+     - 876,398 cells, 198,375 registers, 128 s
+     - passed, 34 vectors dispatched and released, 10 s
+     - passed, all 7 control outputs known, 2 s
+
+These are the first netlist tests since release 1.0. The one-engine tops
+report -207.8 ps (mm) and -203.4 ps (stream) in their synthesis, which
+``pnr-netlist`` does not check, since the netlist runs without timing.
+
+Every unit and QR part of both builds has now been laid out, and every
+netlist proved, on the RTL it holds now. ``make pnr`` and ``make pnr
+VARIANT=stream`` were not run as single calls on this RTL. The changed
+units were laid out one at a time, and the unchanged units not again.
 
 Not run
 -------
