@@ -1271,16 +1271,17 @@ Layout after release 1.1
 These units changed after the 1.1 layouts, and each was laid out and proved
 again on the current RTL:
 
-- ``jsd_eng``, whose enumerator now writes its level state from the
-  outcomes carried from S2 and keeps the zig-zag levels of the next probe
-  pair, and whose result lanes form the metric difference by carry-select;
+- ``jsd_eng``, with the enumerator's carried state write, the stored levels
+  of the next probe pair and the carry-select metric difference of the
+  result lanes
 - ``jsd_disp`` and ``jsd_rob``, with the end-marker report of the reorder
-  buffer and its charge in the admission, in both builds;
+  buffer and its charge in the admission
 - the QR steps, with the early CORDIC directions ("Sorted QR (jsd_qrd)",
-  section "Stage timing");
-- ``jsd_hbuf``, which holds a matrix slot until its group's Q^H request is
-  answered, and the stream egress ``jsd_sif_out``, which presents a staged
-  output beat of a killed job as the null beat.
+  section "Stage timing")
+- ``jsd_hbuf``, which now holds a matrix slot until its group's Q^H request
+  is answered
+- ``jsd_sif``, whose egress (``jsd_sif_out``) now presents a staged output
+  beat of a killed job as the null beat
 
 ``jsd_csr``, ``jsd_dma``, ``jsd_qhy`` and the QR's loader and top have not
 changed since their layouts in sections Release 1.1 and Layout results,
@@ -1299,9 +1300,9 @@ slack of the run in "Sorted QR (jsd_qrd)", section "Built for layout by
 part". Steps 1 to 3 were laid out with ``make qrd-pnr PART="step1 step2
 step3"`` and proved with ``make qrd-equiv`` with both netlists. Step 0 had
 been laid out and proved on the same RTL before (same document, section
-"Layout and proof by part"). Then ``make pnr-netlist`` ran in each build. The runs shared the machine at
-a load average of 10 to 27 on 8 cores, so their times do not compare with
-those of other sections.
+"Layout and proof by part"). Then ``make pnr-netlist`` ran in each build.
+The runs shared the machine at a load average of 10 to 27 on 8 cores, so
+their times do not compare with those of other sections.
 
 Layout (``make pnr-layout``, and ``make qrd-pnr`` for the steps), slacks in
 ps. The times are those of the layout alone, without the synthesis before
