@@ -662,10 +662,10 @@ of a column buffer macro, whose hold time is 50 ps. This is the case of
 ``jsd_dma``, so the config repairs the steps with the same 25 ps hold
 margin. The table gives the parts as laid out by the ``make pnr`` call of
 the mm build on the release RTL, with its times. The stream call laid out
-the same netlists to the same figures. The loader and the top have not
-changed since, and their rows stand. The steps were laid out again with the
-early CORDIC directions, step 0 in "Sorted QR (jsd_qrd)", section Layout
-and proof by part, and steps 1 to 3 in section Layout after release 1.1.
+the same netlists to the same figures. Every part has been laid out again
+since: step 0 with the early CORDIC directions in "Sorted QR (jsd_qrd)",
+section Layout and proof by part, and the other five in section Layout
+after release 1.1.
 
 .. list-table::
    :header-rows: 1
@@ -1081,9 +1081,9 @@ and the proofs of the loader and the top treat the x of a default branch in
 the RTL as a don't-care. The figures are those of the ``make pnr`` call of the
 mm build, with the checker on two threads, on the netlists of the table in
 "Sorted QR layout by part". The stream call proved the same netlists.
-The rows of the loader and the top stand for the current RTL, and the steps
-were proved again with the early CORDIC directions (section Layout after
-release 1.1).
+Every part has been proved again since, from the netlists of the later
+layouts (section Layout after release 1.1, and for step 0 "Sorted QR
+(jsd_qrd)", section Layout and proof by part).
 
 .. list-table::
    :header-rows: 1
@@ -1123,8 +1123,9 @@ Release 1.1 adds the look-ahead to ``jsd_pen`` and the engine, carries the
 ``lookahead`` bit from the descriptor through ``jsd_csr``, the mover,
 ``jsd_qhy`` and ``jsd_disp`` into the load header, and moves the tie-key
 compare of ``jsd_llr`` into S3 (Jungfrau-SD search engine, section on the
-leaf update). ``jsd_hbuf``, ``jsd_rob`` and ``jsd_qrd`` are unchanged, and
-their release 1.0 layouts and proofs above stand for them. The changed units
+leaf update). ``jsd_hbuf``, ``jsd_rob`` and ``jsd_qrd`` did not change in
+1.1, and their release 1.0 layouts and proofs above stood for them on that
+RTL. All three have changed since. The changed units
 were synthesized, laid out and proved again on the 1.1 RTL with ``make
 pnr-layout`` and ``make pnr-equiv`` (``UNITS=...``, JOBS=3 and 2), in both
 builds. ``make pnr-netlist`` was not run on the 1.1 RTL. The rows of
@@ -1283,10 +1284,13 @@ again on the current RTL:
 - ``jsd_sif``, whose egress (``jsd_sif_out``) now presents a staged output
   beat of a killed job as the null beat
 
-``jsd_csr``, ``jsd_dma``, ``jsd_qhy`` and the QR's loader and top have not
-changed since their layouts in sections Release 1.1 and Layout results,
-which stand for them. ``jsd_top`` changed only in its wiring, which the
-netlist tests cover.
+``jsd_csr``, ``jsd_dma`` and ``jsd_qhy`` have not changed since their
+layouts in section Release 1.1, which stand for them. The QR's loader and
+top did not change in their RTL, but the top cut from the new ``make
+qrd-synth`` netlist has 59,362 cells and 14 outputs to the kept parts,
+against 59,427 cells and 13 outputs in release 1.0, so both were laid out
+and proved again with the steps. ``jsd_top`` changed only in its wiring,
+which the netlist tests cover.
 
 Each unit was laid out with ``make pnr-layout`` and proved with ``make
 pnr-equiv`` (``UNITS=...``, ``JOBS=3``, and ``VARIANT=stream`` for the
@@ -1298,7 +1302,8 @@ same layout figures. The QR was synthesized again with its parts kept
 (``make qrd-synth``, 54 s), and every part came out with the cells and
 slack of the run in "Sorted QR (jsd_qrd)", section "Built for layout by
 part". Steps 1 to 3 were laid out with ``make qrd-pnr PART="step1 step2
-step3"`` and proved with ``make qrd-equiv`` with both netlists. Step 0 had
+step3"``, and the loader and top with ``make qrd-pnr PART="load top"``,
+and each was proved with ``make qrd-equiv`` with both netlists. Step 0 had
 been laid out and proved on the same RTL before (same document, section
 "Layout and proof by part"). Then ``make pnr-netlist`` ran in each build.
 The runs shared the machine at a load average of 10 to 27 on 8 cores, so
@@ -1421,6 +1426,26 @@ it.
      - 24.3
      - 80
      - passed
+   * - ``jsd_qrd_load``
+     - both
+     - 35,195 (0)
+     - 36,880 of 36,880
+     - 0
+     - +312.7 / +31.5
+     - +413.1 / +12.5
+     - 22.7
+     - 81
+     - passed
+   * - QR top (``jsd_qrd_top``)
+     - both
+     - 80,486 (80)
+     - 87,573 of 87,573
+     - 0
+     - +384.1 / +29.1
+     - +446.0 / +0.6
+     - 30.7
+     - 154
+     - passed
 
 The unit syntheses inside these calls gave the engine -65.5 ps (the clip
 level of ``jsd_llr``, Known issues), while every path of its layout meets
@@ -1429,8 +1454,9 @@ by 322.9 ps or more at WC, and every other unit a positive slack (``jsd_rob`` +1
 ``jsd_hbuf`` +484.8 ps and ``jsd_sif`` +210.9 ps). The engine's tree was
 built to 30 ps and every other to 40 ps.
 
-The least hold slacks at BC are in ``jsd_rob`` (3.6 ps) and ``jsd_hbuf``
-(4.0 ps), both on a register into the data pins of a macro
+The least hold slacks at BC are in the QR top (0.6 ps, not traced),
+``jsd_rob`` (3.6 ps) and ``jsd_hbuf`` (4.0 ps), the last two on a register
+into the data pins of a macro
 (``u_scale.row_data_r`` into a row macro of ``u_rows``, and ``qin_r`` into
 the R store), whose hold time is 50 ps, as in the earlier runs.
 
@@ -1487,6 +1513,14 @@ of the steps has no such x.
      - both
      - proved, 27 s
      - proved, 23 s
+   * - ``jsd_qrd_load``
+     - both
+     - proved, 20 s
+     - proved, 20 s
+   * - QR top, with the loader and steps as boxes
+     - both
+     - proved, 27 s
+     - proved, 137 s
 
 Netlist tests (``make pnr-netlist`` and ``make pnr-netlist
 VARIANT=stream``), each on the one-engine top of its build:
@@ -1514,7 +1548,8 @@ report -207.8 ps (mm) and -203.4 ps (stream) in their synthesis, which
 Every unit and QR part of both builds has now been laid out, and every
 netlist proved, on the RTL it holds now. ``make pnr`` and ``make pnr
 VARIANT=stream`` were not run as single calls on this RTL. The changed
-units were laid out one at a time, and the unchanged units not again.
+units and QR parts were laid out one at a time, and ``jsd_csr``,
+``jsd_dma``, ``jsd_qhy`` and QR step 0 not again.
 
 Not run
 -------

@@ -32,8 +32,9 @@ Targets missed
   hundreds of picoseconds of slack). Synthesis times its own ripple-carry
   sums slower than its layout estimate, which meets in every run by 2.1 to
   7.8 ps, so the worst endpoint moves among those paths from run to run.
-  The engine has not been laid out on this RTL, and the clip level has not
-  been changed.
+  The engine's layout on this RTL meets every path by +322.9 ps at WC
+  (``make pnr-layout UNITS=jsd_eng``), and the clip level has not been
+  changed.
 * Engine utilization in the stream build is 70.8% at the operating point
   (``make test VARIANT=stream TESTS=stream_util_4x4_16``, listed as known).
   The 64-bit input carries 16 beats per 4 vectors at 4x4 reuse 4, so at
@@ -52,39 +53,29 @@ Targets missed
 Layout
 ------
 
-* The current RTL was not laid out as a whole. ``make pnr`` and
-  ``make pnr VARIANT=stream`` were not run on it, so the changed units
-  (``jsd_eng``, ``jsd_disp``, ``jsd_rob``, ``jsd_top``'s wiring) have no
-  layout, equivalence proof or netlist test on this RTL. Of the QR, only
-  step 0 was laid out and proved again after the early CORDIC directions
-  (``make qrd-pnr PART=step0``, +151.1 ps setup at WC, no violation, and
-  ``make qrd-equiv``), and steps 1 to 3 were proved from their synthesized
-  netlists only. ``jsd_qrd`` alone now meets the clock by 141.0 ps (``make
-  synth-units UNIT=jsd_qrd SYNTH_THREADS=2``, -109.2 ps on the 1.1 RTL).
-* On the 1.1 RTL only the changed units were laid out and proved again
-  (``jsd_eng``, ``jsd_csr``, ``jsd_dma``, ``jsd_sif``, ``jsd_qhy`` and
-  ``jsd_disp``, both builds). ``make pnr-netlist``, the top-level test and
-  reset check of the routed netlist of the whole top, needs every unit and
-  QR part laid out in one call and was not run on the 1.1 RTL. Its last
-  pass was on the release 1.0 RTL.
+* ``make pnr`` and ``make pnr VARIANT=stream`` were not run as single calls
+  on the current RTL. Every unit and QR part that changed since its last
+  layout was laid out and proved again one at a time, and ``make
+  pnr-netlist`` passed in both builds (Jungfrau-SD implementation, section
+  Layout after release 1.1). ``jsd_csr``, ``jsd_dma``, ``jsd_qhy`` and QR
+  step 0 stand on their layouts of the 1.1 RTL and of the early CORDIC
+  directions, whose RTL has not changed since.
 * The engine's clock tree came out at 55.0 ps when built to 40 ps once the
   look-ahead was added, over the 50 ps bound, and is now built to 30 ps
-  (33.7 ps in its layout).
-
-* The hold slack at BC is small in several layouts of the release calls:
-  0.9 ps in ``jsd_hbuf``, 2.0 to 5.0 ps in QR steps 0 to 2 with the larger
-  margin, 1.8 ps in ``jsd_rob`` and 2.1 ps in the QR's top. In ``jsd_hbuf``
-  and step 2 these are paths from input ports into macro data pins, whose
-  hold time is 50 ps, and they depend on the 30 ps minimum input delay of the SDC. The
-  others were not traced.
+  (33.2 ps in its latest layout).
+* The hold slack at BC is small in several current layouts: 0.6 ps in the
+  QR's top, 3.6 ps in ``jsd_rob`` and 4.0 ps in ``jsd_hbuf``. The last two
+  are paths from a register into the data pins of a macro, whose hold time
+  is 50 ps. The QR top's path was not traced.
 * ``jsd_qrd`` is laid out by part (its loader, its four column steps and
   the rest of the unit cut out as its top), not whole. The whole unit was
   taken to global routing once, with no negative slack there.
 * The engines are laid out and proved with the default ``ENGINE_ID``
   only.
-* ``jsd_qrd_load`` misses by 67.2 ps on its norm sum when the QR is
-  synthesized with its parts kept as modules (``make qrd-synth``). The
-  loader's layout meets that path with +254.7 ps.
+* ``jsd_qrd_load`` misses by 70.4 ps on its norm sum, and the QR's top by
+  22.3 ps from ``i_rst_n`` to ``o_qout_valid``, when the QR is synthesized
+  with its parts kept as modules (``make qrd-synth``). Their layouts meet
+  the clock by +312.7 and +384.1 ps at WC.
 * Each macro has one Liberty view, which both corners read, so the macros
   are timed the same at WC and BC.
 
