@@ -1309,12 +1309,11 @@ file                                  code                         reason
 Results
 ~~~~~~~
 
-The figures below were measured by ``make coverage JOBS=3
-COV_BUILD_JOBS=1 COV_TOP_BUILD_JOBS=1`` over both test lists, on the RTL
-with the carried state write of the enumerator, the end-marker report and
-the early CORDIC directions. The run passed. It ran 313 tests, and 307
-passed. The six that failed are known issues of the lists, and their data
-is left out:
+The figures below were measured by ``make coverage`` over both test lists,
+inside a run of ``.ci/run`` on a clean clone of the current RTL, with the
+Q^H hold of the channel store and the output slice of the stream mover.
+The run passed. It ran 332 tests, and 326 passed. The six that failed are
+known issues of the lists, and their data is left out:
 
 * ``top_rate_r1_2x2``, ``top_rate_r1_4x4`` and their steady versions
   stopped on their dispatch-rate checks, which are sized for 12 engines.
@@ -1331,25 +1330,27 @@ common          64 / 64       100.0   54 / 54       100.0   23
 ``jsd_disp``    150 / 150     100.0   119 / 122     97.5    0
 ``jsd_dma``     241 / 241     100.0   234 / 234     100.0   1
 ``jsd_eng``     737 / 737     100.0   168 / 168     100.0   0
-``jsd_hbuf``    85 / 85       100.0   78 / 78       100.0   0
+``jsd_hbuf``    87 / 87       100.0   80 / 80       100.0   0
 ``jsd_llr``     177 / 177     100.0   64 / 64       100.0   0
 ``jsd_pen``     227 / 234     97.0    76 / 78       97.4    0
 ``jsd_qhy``     170 / 172     98.8    79 / 80       98.8    0
 ``jsd_qrd``     412 / 419     98.3    176 / 180     97.8    1
 ``jsd_rob``     255 / 255     100.0   144 / 144     100.0   0
-``jsd_sif``     133 / 133     100.0   124 / 124     100.0   0
+``jsd_sif``     143 / 143     100.0   134 / 134     100.0   0
 ``jsd_top``     18 / 18       100.0   4 / 4         100.0   0
-total           2841 / 2857   99.4    1434 / 1446   99.2    26
+total           2853 / 2869   99.4    1446 / 1458   99.2    26
 ==============  ============  ======  ============  ======  ========
 
 Every unit is above the target, and ``jsd_pen`` is the lowest in both
 lines and branches. All 126 covergroup bins were hit. Each of the five
 exclusions matched (14 points in ``auto_macro_depth``, 9 in
-``auto_macro_width`` and one in each ``default`` arm). The 20 points not
-hit are listed with their code in the run's report. The run took 28
-minutes of wall time on the shared 8-core machine, at load averages of 2
-to 25 where they were sampled. Its 38 builds took 2,676 s together, the mm
-top 325 s and the stream top 265 s, each with one compile job.
+``auto_macro_width`` and one in each ``default`` arm). The points not hit
+are listed with their code in the run's report. Its 39 builds took 1,477 s
+together (2,726 s of CPU), the mm top 168 s and the stream top 136 s. The
+gate's own first run, on the RTL before the Q^H hold and the output slice
+(``make coverage JOBS=3 COV_BUILD_JOBS=1 COV_TOP_BUILD_JOBS=1``), gave the
+same total percentages over 313 tests and took 28 minutes of wall time on
+the shared machine.
 
 Earlier runs
 ^^^^^^^^^^^^
