@@ -96,11 +96,10 @@ Proofs
   4- and 16-QAM) has not been landed, so the proofs are not yet cheaper.
   ``formal_pen_bmc20_mixed`` did not finish and is run only by name, so CI
   checks mixed orders to depth 12, which holds at most two visits of one
-  context. ``.ci/run`` took 77 minutes on a clean clone of the 1.1 tree
-  (4,646 s) and 4,209 s in the landing run, against the 30-minute aim.
-  Building each coverage model once per testbench and set of sizes
-  (``make coverage``) shortens it, and a run of the CI targets side by side
-  was tried and not kept (Jungfrau-SD verification, section CI run).
+  context. ``.ci/run`` took 40 minutes (2,399 s) on a clean clone of the
+  current tree with an empty HOME, while layouts shared the machine for
+  part of it, against the 30-minute aim. A run of the CI targets side by
+  side was tried and not kept (Jungfrau-SD verification, section CI run).
 * The precondition of the enumerator's state write (no entry of the
   visited level and no clear of its context between its S1 and S4, and the
   outcome ports equal to the S1 inputs three cycles late) is checked only
