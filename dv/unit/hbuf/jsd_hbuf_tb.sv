@@ -161,6 +161,92 @@ module jsd_hbuf_tb
     while (!chance(percent)) @(negedge clk);
   endtask
 
+  // PORT DRIVERS
+  task automatic allocate(group_c g);
+    gap(ready_percent);
+    alloc_valid = 1'b1;
+    alloc = '{job: JOB_W'(g.job), nt: NT_W'(g.nt), nr: NT_W'(g.nr), nvec: REUSE_W'(g.nvec)};
+    #1;
+    while (!alloc_ready) begin
+      @(negedge clk);
+      #1;
+    end
+    g.slot = int'(alloc_slot);
+    @(negedge clk);
+    alloc_valid = 1'b0;
+  endtask
+
+  task automatic qh_request(int slot);
+    qhreq_valid = 1'b1;
+    qhreq_slot  = SLOT_W'(slot);
+    #1;
+    while (!qhreq_ready) begin
+      @(negedge clk);
+      #1;
+    end
+    @(negedge clk);
+    qhreq_valid = 1'b0;
+  endtask
+
+  // A read whose response the response stub checks is queued for it in the
+  // cycle the request is taken.
+  task automatic r_request(group_c g, bit read, bit queue_response);
+    rreq_valid = 1'b1;
+    rreq.slot  = SLOT_W'(g.slot);
+    rreq.read  = read;
+    #1;
+    while (!rreq_ready) begin
+      @(negedge clk);
+      #1;
+    end
+    if (queue_response) r_expect.push_back(g);
+    @(negedge clk);
+    rreq_valid = 1'b0;
+  endtask
+
+  // Every slot of the job is free one cycle after the done pulse.
+  task automatic job_end(int job);
+    jobend_valid = 1'b1;
+    jobend_job   = JOB_W'(job);
+    #1;
+    while (!jobend_ready) begin
+      @(negedge clk);
+      #1;
+    end
+    @(negedge clk);
+    jobend_valid = 1'b0;
+    while (!jobend_done_valid) @(negedge clk);
+    if (jobend_done_job != JOB_W'(job)) fail("job end done for the wrong job");
+    jobends++;
+    @(negedge clk);
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      if (dut.busy_r[s] && dut.job_r[s] == JOB_W'(job)) begin
+        fail($sformatf("slot %0d of job %0d still held after its job end", s, job));
+      end
+    end
+    killed[job] = 1'b0;
+  endtask
+
+  // Presents a QR result and returns once it is taken, with the valid still
+  // high.
+  task automatic present_result(group_c g);
+    qout = '0;
+    qout.job = JOB_W'(g.job);
+    qout.eoj = g.eoj;
+    if (!g.eoj) begin
+      make_result(g);
+      qout.slot = SLOT_W'(g.slot);
+      qout.rs   = g.rs;
+      qout.qs   = g.qs;
+    end
+    qout_valid = 1'b1;
+    #1;
+    while (!qout_ready) begin
+      @(negedge clk);
+      #1;
+    end
+  endtask
+
   // MOVER STUB
   task automatic send_beat(jsd_hbeat_t beat);
     gap(ready_percent);
@@ -193,17 +279,7 @@ module jsd_hbuf_tb
         g.nt = $urandom_range(1, NT_MAX);
         g.nr = $urandom_range(g.nt, NR_MAX);
         g.nvec = $urandom_range(1, 6);
-        gap(ready_percent);
-        alloc_valid = 1'b1;
-        alloc = '{job: JOB_W'(job), nt: NT_W'(g.nt), nr: NT_W'(g.nr), nvec: REUSE_W'(g.nvec)};
-        #1;
-        while (!alloc_ready) begin
-          @(negedge clk);
-          #1;
-        end
-        g.slot = int'(alloc_slot);
-        @(negedge clk);
-        alloc_valid = 1'b0;
+        allocate(g);
         y_groups.push_back(g);
 
         for (int b = 0; b < (g.nt * g.nr + 3) / 4; b++) begin
@@ -319,21 +395,7 @@ module jsd_hbuf_tb
       if (qr_pipe.size() == 0) continue;
       repeat ($urandom_range(0, qr_latency)) @(negedge clk);
       g = qr_pipe.pop_front();
-      qout = '0;
-      qout.job = JOB_W'(g.job);
-      qout.eoj = g.eoj;
-      if (!g.eoj) begin
-        make_result(g);
-        qout.slot = SLOT_W'(g.slot);
-        qout.rs   = g.rs;
-        qout.qs   = g.qs;
-      end
-      qout_valid = 1'b1;
-      #1;
-      while (!qout_ready) begin
-        @(negedge clk);
-        #1;
-      end
+      present_result(g);
       if (!g.eoj && (g.rs.singular & NT_MAX'((1 << g.nt) - 1)) != '0 && !killed[g.job]) begin
         singular_expect.push_back(g.job);
       end
@@ -358,15 +420,7 @@ module jsd_hbuf_tb
       end
       if (!killed[g.job]) begin
         gap(ready_percent);
-        qhreq_valid = 1'b1;
-        qhreq_slot  = SLOT_W'(g.slot);
-        #1;
-        while (!qhreq_ready) begin
-          @(negedge clk);
-          #1;
-        end
-        @(negedge clk);
-        qhreq_valid = 1'b0;
+        qh_request(g.slot);
         forever begin
           qhrsp_ready = chance(ready_percent);
           #1;
@@ -405,40 +459,11 @@ module jsd_hbuf_tb
       drop = vector_killed.pop_front() || killed[g.job];
       gap(ready_percent);
       if (g.eoj) begin
-        jobend_valid = 1'b1;
-        jobend_job   = JOB_W'(g.job);
-        #1;
-        while (!jobend_ready) begin
-          @(negedge clk);
-          #1;
-        end
-        @(negedge clk);
-        jobend_valid = 1'b0;
-        while (!jobend_done_valid) @(negedge clk);
-        if (jobend_done_job != JOB_W'(g.job)) fail("job end done for the wrong job");
-        jobends++;
-        // every slot of the job is free one cycle after the done pulse
-        @(negedge clk);
-        for (int s = 0; s < NUM_SLOTS; s++) begin
-          if (dut.busy_r[s] && dut.job_r[s] == JOB_W'(g.job)) begin
-            fail($sformatf("slot %0d of job %0d still held after its job end", s, g.job));
-          end
-        end
-        killed[g.job] = 1'b0;
+        job_end(g.job);
         continue;
       end
-      rreq_valid = 1'b1;
-      rreq.slot  = SLOT_W'(g.slot);
-      rreq.read  = !drop;
       if (drop) drops_sent++;
-      #1;
-      while (!rreq_ready) begin
-        @(negedge clk);
-        #1;
-      end
-      if (!drop) r_expect.push_back(g);
-      @(negedge clk);
-      rreq_valid = 1'b0;
+      r_request(g, !drop, !drop);
     end
   endtask
 
@@ -486,20 +511,6 @@ module jsd_hbuf_tb
   localparam int HOLD_JOB = 1;
   localparam int NEXT_JOB = 2;
 
-  task automatic allocate(group_c g);
-    gap(ready_percent);
-    alloc_valid = 1'b1;
-    alloc = '{job: JOB_W'(g.job), nt: NT_W'(g.nt), nr: NT_W'(g.nr), nvec: REUSE_W'(g.nvec)};
-    #1;
-    while (!alloc_ready) begin
-      @(negedge clk);
-      #1;
-    end
-    g.slot = int'(alloc_slot);
-    @(negedge clk);
-    alloc_valid = 1'b0;
-  endtask
-
   task automatic send_matrix(group_c g);
     jsd_hbeat_t beat;
     beat      = '0;
@@ -525,48 +536,6 @@ module jsd_hbuf_tb
     send_beat(beat);
   endtask
 
-  task automatic qh_request(int slot);
-    qhreq_valid = 1'b1;
-    qhreq_slot  = SLOT_W'(slot);
-    #1;
-    while (!qhreq_ready) begin
-      @(negedge clk);
-      #1;
-    end
-    @(negedge clk);
-    qhreq_valid = 1'b0;
-  endtask
-
-  task automatic r_request(int slot, bit read);
-    rreq_valid = 1'b1;
-    rreq.slot  = SLOT_W'(slot);
-    rreq.read  = read;
-    #1;
-    while (!rreq_ready) begin
-      @(negedge clk);
-      #1;
-    end
-    @(negedge clk);
-    rreq_valid = 1'b0;
-  endtask
-
-  task automatic job_end(int job);
-    jobend_valid = 1'b1;
-    jobend_job   = JOB_W'(job);
-    #1;
-    while (!jobend_ready) begin
-      @(negedge clk);
-      #1;
-    end
-    @(negedge clk);
-    jobend_valid = 1'b0;
-    while (!jobend_done_valid) @(negedge clk);
-    if (jobend_done_job != JOB_W'(job)) fail("job end done for the wrong job");
-    jobends++;
-    @(negedge clk);
-    killed[job] = 1'b0;
-  endtask
-
   // Results leave the QR stub one per cycle, with the kill after the
   // second one has been taken.
   task automatic qr_burst(ref bit kill_now);
@@ -576,21 +545,7 @@ module jsd_hbuf_tb
     taken = 0;
     while (qr_pipe.size() != 0) begin
       g = qr_pipe.pop_front();
-      qout = '0;
-      qout.job = JOB_W'(g.job);
-      qout.eoj = g.eoj;
-      if (!g.eoj) begin
-        make_result(g);
-        qout.slot = SLOT_W'(g.slot);
-        qout.rs   = g.rs;
-        qout.qs   = g.qs;
-      end
-      qout_valid = 1'b1;
-      #1;
-      while (!qout_ready) begin
-        @(negedge clk);
-        #1;
-      end
+      present_result(g);
       @(negedge clk);
       taken++;
       if (taken == 2) kill_now = 1'b1;
@@ -631,9 +586,9 @@ module jsd_hbuf_tb
         wait (kill_now);
         killed[HOLD_JOB] = 1'b1;
         killed_jobs++;
-        r_request(held[0].slot, 1'b0);
-        r_request(held[1].slot, 1'b0);
-        r_request(held[1].slot, 1'b0);
+        r_request(held[0], 1'b0, 1'b0);
+        r_request(held[1], 1'b0, 1'b0);
+        r_request(held[1], 1'b0, 1'b0);
         drops_sent += 3;
       end
       while (answers < 2) begin
@@ -666,7 +621,7 @@ module jsd_hbuf_tb
     qh_checked++;
     @(negedge clk);
     qhrsp_ready = 1'b0;
-    r_request(next_group.slot, 1'b1);
+    r_request(next_group, 1'b1, 1'b0);
     rrsp_ready = 1'b1;
     #1;
     while (!rrsp_valid) begin
