@@ -830,17 +830,16 @@ class Generator:
         for job in self.rung:
             status = job.result.status | job.entry
             alt = 0
-            if job.must_abort:
+            if job.must_abort or job.may_abort:
                 abort_result = run_job(job.words, self.mem.read, build=self.build, kill="abort")
-                status = abort_result.status | job.entry
-                self.irq_value |= abort_result.irq
                 self.counters_exact = False
-            elif job.may_abort:
-                abort_result = run_job(job.words, self.mem.read, build=self.build, kill="abort")
-                alt = abort_result.status | job.entry
-                self.irq_mask &= ~(job.result.irq ^ abort_result.irq)
-                self.irq_value |= job.result.irq & abort_result.irq
-                self.counters_exact = False
+                if job.must_abort:
+                    status = abort_result.status | job.entry
+                    self.irq_value |= abort_result.irq
+                else:
+                    alt = abort_result.status | job.entry
+                    self.irq_mask &= ~(job.result.irq ^ abort_result.irq)
+                    self.irq_value |= job.result.irq & abort_result.irq
             else:
                 self.irq_value |= job.result.irq
             if job.kill is not None:
