@@ -288,7 +288,7 @@ module jsd_tb_stream_top
     case (name)
       "inflight":       value = u_trace.max_inflight;
       "aborted":        value = jobs().aborted_seen;
-      "abort_staged":  value = u_kill_check.staged_aborts;
+      "abort_staged":   value = u_kill_check.staged_aborts;
       "apb_waits":      value = u_apb.wait_states;
       "apb_max_waits":  value = u_apb.max_waits;
       "null_close":     value = u_sink.null_closes;
