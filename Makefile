@@ -200,7 +200,8 @@ pnr-layout:
 	    OPENROAD_EXE=$(LAYOUT_EXE) NUM_CORES=$(JOBS) $(LAYOUT_TOOL_ARGS) > $(LAYOUT_DIR)/$$unit/flow.log 2>&1 \
 	    || { echo "layout of $$unit: FAILED, log in $(LAYOUT_DIR)/$$unit/flow.log"; status=1; continue; }; \
 	  echo "layout of $$unit took $$(( $$(date +%s) - start )) s"; \
-	  $(PYTHON) syn/layout/check_layout.py --max-skew $(LAYOUT_MAX_SKEW) $(LAYOUT_DIR)/$$unit $$unit || status=1; \
+	  $(PYTHON) syn/layout/check_layout.py --max-skew $(LAYOUT_MAX_SKEW) --sdc $(SYNTH_SDC) \
+	    $(LAYOUT_DIR)/$$unit $$unit || status=1; \
 	done; \
 	if [ $$status -ne 0 ]; then echo "pnr-layout: failed"; exit 1; fi; \
 	echo "pnr-layout: passed"

@@ -83,7 +83,8 @@ qrd-pnr:
 	    || { echo "layout of $$part: FAILED after $$(( $$(date +%s) - start )) s, log in $(QRD_LAYOUT_DIR)/$$part/flow.log"; \
 	         status=1; continue; }; \
 	  echo "layout of $$part took $$(( $$(date +%s) - start )) s"; \
-	  $(PYTHON) syn/layout/check_layout.py --max-skew $(LAYOUT_MAX_SKEW) $(QRD_LAYOUT_DIR)/$$part $$module || status=1; \
+	  $(PYTHON) syn/layout/check_layout.py --max-skew $(LAYOUT_MAX_SKEW) --sdc $(SYNTH_SDC) \
+	    $(QRD_LAYOUT_DIR)/$$part $$module || status=1; \
 	done; \
 	if [ $$status -ne 0 ]; then echo "qrd-pnr: failed"; exit 1; fi; \
 	echo "qrd-pnr: passed"

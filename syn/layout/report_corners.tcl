@@ -45,4 +45,51 @@ foreach net [$block getNets] {
   }
 }
 puts $report "nets $nets unrouted $unrouted"
+
+# CLOCKS
+foreach clock [all_clocks] {
+  puts $report [format "clock %s period %.1f" [get_name $clock] [get_property $clock period]]
+}
+
+# PORT DELAYS
+# A check writes nothing where it finds nothing, and otherwise a heading
+# and one port or pin a line. Both the names and all lines are counted, so
+# that output of another form fails the layout too.
+set checks {
+  no_input_delay ports
+  no_output_delay ports
+  unconstrained_endpoints pins
+}
+foreach {check kind} $checks {
+  set file $::env(REPORTS_DIR)/6_check_$check.rpt
+  check_setup -verbose -$check > $file
+  set channel [open $file r]
+  set text [read $channel]
+  close $channel
+  set names 0
+  set lines 0
+  foreach line [split $text "\n"] {
+    set name [string trim $line]
+    if {$name eq ""} {
+      continue
+    }
+    incr lines
+    if {[llength [get_ports -quiet $name]] || [llength [get_pins -quiet $name]]} {
+      incr names
+    }
+  }
+  puts $report "check $check $kind $names lines $lines"
+}
 close $report
+
+# The constraints as the layout holds them, and its ports, from which every
+# port's min and max delays are read again.
+write_sdc -no_timestamp $::env(REPORTS_DIR)/6_constraints.sdc
+set ports [open $::env(REPORTS_DIR)/6_ports.rpt w]
+foreach port [all_inputs -no_clocks] {
+  puts $ports "input [get_name $port]"
+}
+foreach port [all_outputs] {
+  puts $ports "output [get_name $port]"
+}
+close $ports
