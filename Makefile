@@ -134,16 +134,18 @@ unit_parameters = $$(for entry in $(UNIT_PARAMETERS); do \
 # Every input of a synthesis of the build, for deciding whether a netlist is
 # up to date
 SYNTH_INPUTS = $(shell grep -v '^[+/]' rtl/jsd_$(VARIANT).f) rtl/jsd_$(VARIANT).f \
-	$(SYNTH_SDC) tools/synth.tcl Makefile
+	$(SYNTH_SDC) tools/synth.tcl tools/tools.mk Makefile
 
 # Synthesize unit $(1) alone unless its netlist is newer than every input.
-# Leaves the netlist's path in the shell variable netlist.
+# Leaves the netlist's path in the shell variable netlist, and fails without
+# a netlist where the synthesis fails.
 synth_unit_if_stale = netlist=$(SYNTH_DIR)/units/$(1)/$(1).v; \
 	if [ -s $$netlist ] && [ -z "$$(find $(SYNTH_INPUTS) -newer $$netlist | head -1)" ]; then \
 	  echo "synthesis of $(1) is up to date"; \
 	else \
 	  echo "synthesis of $(1)"; \
-	  $(call synth_design,$(1),rtl/jsd_$(VARIANT).f,$(SYNTH_SDC),$(SYNTH_DIR)/units/$(1),,3,$(call unit_parameters,$(1))) || exit 1; \
+	  ( $(call synth_design,$(1),rtl/jsd_$(VARIANT).f,$(SYNTH_SDC),$(SYNTH_DIR)/units/$(1),,3,$(call unit_parameters,$(1))) ) \
+	    || { rm -f $$netlist; false; }; \
 	fi
 
 # True only for a file that holds a slack figure of zero or more
@@ -186,12 +188,15 @@ LAYOUT_CTS_SKEW := 40
 # at 55.0 ps when built to 40 ps, once the look-ahead was added.
 LAYOUT_CTS_SKEW_UNITS := jsd_eng:30
 
+# Earlier layouts of the units are removed first, so that no later step can
+# take one of them for a layout of this call.
 pnr-layout:
+	@rm -rf $(addprefix $(LAYOUT_DIR)/,$(UNITS))
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME must name the folder of OpenROAD-flow-scripts"; exit 1; }
 	@test -n "$(LAYOUT_EXE)" || { echo "pnr: the layout tool is not installed"; exit 1; }
 	@status=0; for unit in $(UNITS); do \
-	  $(call synth_unit_if_stale,$$unit); \
-	  rm -rf $(LAYOUT_DIR)/$$unit; mkdir -p $(LAYOUT_DIR)/$$unit; \
+	  $(call synth_unit_if_stale,$$unit) || { status=1; continue; }; \
+	  mkdir -p $(LAYOUT_DIR)/$$unit; \
 	  echo "layout of $$unit"; start=$$(date +%s); skew=$(LAYOUT_CTS_SKEW); \
 	  for entry in $(LAYOUT_CTS_SKEW_UNITS); do [ "$${entry%%:*}" = "$$unit" ] && skew=$${entry#*:}; done; \
 	  $(MAKE) --no-print-directory -C $(LAYOUT_DIR)/$$unit -f $(FLOW_HOME)/Makefile \

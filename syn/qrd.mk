@@ -37,7 +37,7 @@ qrd-synth: SYNTH_WRITE_STAGES = 1
 qrd-synth: SYNTH_KEEP_PORTS = $(QRD_KEPT)
 qrd-synth:
 	@echo "synthesis of jsd_qrd with $(QRD_KEPT) kept"
-	@rm -rf $(QRD_SYNTH_DIR); start=$$(date +%s); \
+	@rm -rf $(QRD_SYNTH_DIR) $(QRD_PART_DIR); start=$$(date +%s); \
 	$(call synth_design,jsd_qrd,rtl/jsd_$(VARIANT).f,$(SYNTH_SDC),$(QRD_SYNTH_DIR),,20); \
 	echo "synthesis of jsd_qrd took $$(( $$(date +%s) - start )) s"
 	@cat $(QRD_SYNTH_DIR)/summary.rpt
@@ -68,13 +68,14 @@ qrd-split:
 # LAYOUT
 # Every part takes the common config and SDC, as a unit of the build does.
 qrd-pnr:
+	@rm -rf $(addprefix $(QRD_LAYOUT_DIR)/,$(QRD_SELECTED))
 	@test -n "$(FLOW_HOME)" || { echo "qrd-pnr: FLOW_HOME must name the folder of OpenROAD-flow-scripts"; exit 1; }
 	@test -n "$(LAYOUT_EXE)" || { echo "qrd-pnr: the layout tool is not installed"; exit 1; }
 	@status=0; for part in $(QRD_SELECTED); do \
 	  netlist=$(abspath $(QRD_PART_DIR))/$$part.v; \
-	  test -s $$netlist || { echo "qrd-pnr: no netlist of $$part, run make qrd-synth"; exit 1; }; \
+	  test -s $$netlist || { echo "qrd-pnr: no netlist of $$part, run make qrd-synth"; status=1; continue; }; \
 	  module=$$(awk '/^module /{ sub(/\(.*/, "", $$2); print $$2; exit }' $$netlist); \
-	  rm -rf $(QRD_LAYOUT_DIR)/$$part; mkdir -p $(QRD_LAYOUT_DIR)/$$part; \
+	  mkdir -p $(QRD_LAYOUT_DIR)/$$part; \
 	  echo "layout of $$part ($$module)"; start=$$(date +%s); \
 	  $(MAKE) --no-print-directory -C $(QRD_LAYOUT_DIR)/$$part -f $(FLOW_HOME)/Makefile \
 	    DESIGN_CONFIG=$(abspath $(LAYOUT_CONFIG)) UNIT=$$module UNIT_NETLIST=$$netlist \

@@ -26,12 +26,13 @@ pnr-equiv:
 	@mkdir -p $(EQUIV_ROOT); summary=$(EQUIV_ROOT)/summary_$(NETLIST).txt; : > $$summary; status=0; \
 	for unit in $(UNITS); do \
 	  for kind in $(EQUIV_KINDS); do \
+	    work=$(EQUIV_ROOT)/$$kind/$$unit; list=$(EQUIV_ROOT)/$$kind/$$unit.f; mkdir -p $(EQUIV_ROOT)/$$kind; \
 	    if [ $$kind = synth ]; then \
-	      $(call synth_unit_if_stale,$$unit); \
+	      $(call synth_unit_if_stale,$$unit) || { status=1; rm -rf $$work; \
+	        printf "%-10s %-7s %6s    %s\n" $$unit $$kind - "not run: synthesis failed" >> $$summary; continue; }; \
 	    else \
 	      netlist=$(call ROUTED_NETLIST,$$unit); \
 	    fi; \
-	    work=$(EQUIV_ROOT)/$$kind/$$unit; list=$(EQUIV_ROOT)/$$kind/$$unit.f; mkdir -p $(EQUIV_ROOT)/$$kind; \
 	    $(call equiv_file_list,$(call unit_parameters,$$unit),$$list); \
 	    echo "equivalence of $$unit, $$kind netlist $$netlist"; start=$$(date +%s); \
 	    $(call equiv_design,$$work,$$unit,$$list,$$netlist,$(SYNTH_DIR)/units/$$unit/stages) \
@@ -86,8 +87,12 @@ netlist_run = start=$$(date +%s); status=0; ( $(2) ) > $(3) 2>&1 || status=$$?; 
 
 pnr-netlist:
 	@status=0; \
-	$(MAKE) --no-print-directory pnr-netlist-test || status=1; \
-	$(MAKE) --no-print-directory pnr-netlist-reset || status=1; \
+	if $(MAKE) --no-print-directory $(NETLIST_DIR)/jsd_top.v; then \
+	  $(MAKE) --no-print-directory pnr-netlist-test || status=1; \
+	  $(MAKE) --no-print-directory pnr-netlist-reset || status=1; \
+	else \
+	  status=1; \
+	fi; \
 	if [ $$status -ne 0 ]; then echo "pnr-netlist $(VARIANT): failed"; exit 1; fi; \
 	echo "pnr-netlist $(VARIANT): passed"
 
@@ -97,7 +102,8 @@ $(NETLIST_SYNTH_DIR)/jsd_top.v: SYNTH_KEEP_PORTS = jsd_eng
 $(NETLIST_SYNTH_DIR)/jsd_top.v: $(SYNTH_INPUTS)
 	@echo "synthesis of the $(VARIANT) jsd_top with $(NETLIST_ENGINES) engine"
 	@rm -rf $(NETLIST_SYNTH_DIR); start=$$(date +%s); \
-	$(call synth_design,jsd_top,rtl/jsd_$(VARIANT).f,$(SYNTH_SDC),$(NETLIST_SYNTH_DIR),,3,ENGINES=$(NETLIST_ENGINES)); \
+	( $(call synth_design,jsd_top,rtl/jsd_$(VARIANT).f,$(SYNTH_SDC),$(NETLIST_SYNTH_DIR),,3,ENGINES=$(NETLIST_ENGINES)) ) \
+	  || { rm -f $@; exit 1; }; \
 	echo "synthesis of jsd_top took $$(( $$(date +%s) - start )) s"; \
 	head -n 1 $(NETLIST_SYNTH_DIR)/summary.rpt
 
