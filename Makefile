@@ -1,3 +1,6 @@
+# A build named on the command line or in the environment keeps synth to
+# that build. Without one it takes every shipped build in turn.
+VARIANT_GIVEN := $(filter-out undefined,$(origin VARIANT))
 VARIANT ?= mm
 BUILD_DIR ?= build
 SEED ?= 1
@@ -42,7 +45,8 @@ help:
 	@echo "make test-random-start   run the tests of both lists that start the block from a"
 	@echo "                random or an all-ones state (they also run in make test)"
 	@echo "make versions   print the tool versions"
-	@echo "make synth      synthesize and time the whole build, per-unit counts in the report"
+	@echo "make synth      synthesize and time the whole of each build, per-unit counts in the"
+	@echo "                reports"
 	@echo "make synth-units   synthesize and time each unit alone (UNIT=NAME... for some)"
 	@echo "make pnr        lay out each unit alone (UNIT=NAME... for some, the QR by part with"
 	@echo "                qrd-pnr), then pnr-equiv (qrd-equiv) and pnr-netlist"
@@ -62,7 +66,8 @@ help:
 	@echo "                each of them and the rest of the unit (top) laid out alone"
 	@echo "                (PART=NAME for one), and proved by part"
 	@echo ""
-	@echo "VARIANT=mm|stream (now $(VARIANT)), SIM=default|verilator (now $(SIM)),"
+	@echo "VARIANT=mm|stream (now $(VARIANT), and synth takes $(if $(VARIANT_GIVEN),only it,both)),"
+	@echo "SIM=default|verilator (now $(SIM)),"
 	@echo "SEED=N for a single test rule, TESTS=NAME,... to run some tests of a list,"
 	@echo "REPORT_ONLY=1 to merge and report the coverage data of an earlier run,"
 	@echo "BUILD_DIR=DIR for all outputs (now $(BUILD_DIR))."
@@ -115,8 +120,9 @@ versions:
 # count them. Alone, each unit is timed from the same SDC as the top.
 SYNTH_DIR = $(BUILD_DIR)/synth/$(VARIANT)
 SYNTH_SDC := syn/jsd_top.sdc
-SYNTH_UNITS = jsd_csr $(if $(filter stream,$(VARIANT)),jsd_sif,jsd_dma) \
+build_units = jsd_csr $(if $(filter stream,$(1)),jsd_sif,jsd_dma) \
 	jsd_hbuf jsd_qrd jsd_qhy jsd_disp jsd_eng jsd_rob
+SYNTH_UNITS = $(call build_units,$(VARIANT))
 UNITS = $(if $(UNIT),$(UNIT),$(SYNTH_UNITS))
 
 # Parameters that jsd_top gives a unit apart from its defaults, as
@@ -152,11 +158,34 @@ synth_unit_if_stale = netlist=$(SYNTH_DIR)/units/$(1)/$(1).v; \
 slack_met = awk '$$1 ~ /^-?[0-9.]+$$/ { seen = 1; if ($$1 < 0) missed = 1 } \
 	END { exit !seen || missed }' $(1)
 
+# Each build leaves its outcome in one line, which the run of both prints
+# again at its end.
+SYNTH_RESULT = $(BUILD_DIR)/synth/$(1)/jsd_top/result
+
+ifeq ($(VARIANT_GIVEN),)
 synth:
-	@$(call synth_design,jsd_top,rtl/jsd_$(VARIANT).f,$(SYNTH_SDC),$(SYNTH_DIR)/jsd_top,$(SYNTH_UNITS),20)
+	@status=0; for build in $(BUILDS); do \
+	  $(MAKE) --no-print-directory synth VARIANT=$$build || status=1; \
+	done; \
+	echo; for build in $(BUILDS); do \
+	  cat $(call SYNTH_RESULT,$$build) 2> /dev/null || echo "synth $$build: no result"; \
+	done; \
+	if [ $$status -ne 0 ]; then echo "synth: failed"; exit 1; fi; \
+	echo "synth: timing met in every build"
+else
+synth:
+	@rm -f $(addprefix $(SYNTH_DIR)/jsd_top/,summary.rpt worst_slack result)
+	@( $(call synth_design,jsd_top,rtl/jsd_$(VARIANT).f,$(SYNTH_SDC),$(SYNTH_DIR)/jsd_top,$(SYNTH_UNITS),20) ) \
+	  || { echo "synth $(VARIANT): synthesis failed" > $(call SYNTH_RESULT,$(VARIANT)); exit 1; }
 	@cat $(SYNTH_DIR)/jsd_top/summary.rpt
-	@$(call slack_met,$(SYNTH_DIR)/jsd_top/worst_slack) && echo "synth: timing met" \
-	  || { echo "synth: setup slack is negative or was not reported"; exit 1; }
+	@result=$(call SYNTH_RESULT,$(VARIANT)); figures="$$(head -n 1 $(SYNTH_DIR)/jsd_top/summary.rpt)"; \
+	if $(call slack_met,$(SYNTH_DIR)/jsd_top/worst_slack); then \
+	  echo "synth $(VARIANT): timing met, $$figures" > $$result; cat $$result; \
+	else \
+	  echo "synth $(VARIANT): setup slack is negative or was not reported, $$figures" > $$result; \
+	  cat $$result; exit 1; \
+	fi
+endif
 
 synth-units:
 	@status=0; for unit in $(UNITS); do \
