@@ -1,5 +1,5 @@
-# A build named on the command line or in the environment keeps synth to
-# that build. Without one it takes every shipped build in turn.
+# A build named on the command line or in the environment keeps synth and
+# pnr to that build. Without one they take every shipped build in turn.
 VARIANT_GIVEN := $(filter-out undefined,$(origin VARIANT))
 VARIANT ?= mm
 BUILD_DIR ?= build
@@ -48,8 +48,8 @@ help:
 	@echo "make synth      synthesize and time the whole of each build, per-unit counts in the"
 	@echo "                reports"
 	@echo "make synth-units   synthesize and time each unit alone (UNIT=NAME... for some)"
-	@echo "make pnr        lay out each unit alone (UNIT=NAME... for some, the QR by part with"
-	@echo "                qrd-pnr), then pnr-equiv (qrd-equiv) and pnr-netlist"
+	@echo "make pnr        lay out each unit of each build alone (UNIT=NAME... for some, the QR"
+	@echo "                by part with qrd-pnr), then pnr-equiv (qrd-equiv) and pnr-netlist"
 	@echo "make pnr-layout lay out and check each unit alone, without the steps that follow"
 	@echo "make pnr-equiv  prove each unit's synthesized and routed netlists equal to its RTL"
 	@echo "                (NETLIST=synth or routed for one of them, UNIT=NAME... for some)"
@@ -66,7 +66,7 @@ help:
 	@echo "                each of them and the rest of the unit (top) laid out alone"
 	@echo "                (PART=NAME for one), and proved by part"
 	@echo ""
-	@echo "VARIANT=mm|stream (now $(VARIANT), and synth takes $(if $(VARIANT_GIVEN),only it,both)),"
+	@echo "VARIANT=mm|stream (now $(VARIANT), and synth and pnr take $(if $(VARIANT_GIVEN),only it,both)),"
 	@echo "SIM=default|verilator (now $(SIM)),"
 	@echo "SEED=N for a single test rule, TESTS=NAME,... to run some tests of a list,"
 	@echo "REPORT_ONLY=1 to merge and report the coverage data of an earlier run,"
@@ -217,14 +217,21 @@ LAYOUT_CTS_SKEW := 40
 # at 55.0 ps when built to 40 ps, once the look-ahead was added.
 LAYOUT_CTS_SKEW_UNITS := jsd_eng:30
 
+# Shell: append the line in the shell variable note to the summary of the pnr
+# call that runs this step, if any
+pnr_note = { [ -z "$(PNR_SUMMARY)" ] || echo "$$note" >> "$(PNR_SUMMARY)"; }
+
 # Earlier layouts of the units are removed first, so that no later step can
 # take one of them for a layout of this call.
 pnr-layout:
 	@rm -rf $(addprefix $(LAYOUT_DIR)/,$(UNITS))
-	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME must name the folder of OpenROAD-flow-scripts"; exit 1; }
-	@test -n "$(LAYOUT_EXE)" || { echo "pnr: the layout tool is not installed"; exit 1; }
+	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME must name the folder of OpenROAD-flow-scripts"; \
+	  note="layout of $(UNITS): not run without FLOW_HOME"; $(pnr_note); exit 1; }
+	@test -n "$(LAYOUT_EXE)" || { echo "pnr: the layout tool is not installed"; \
+	  note="layout of $(UNITS): not run without the layout tool"; $(pnr_note); exit 1; }
 	@status=0; for unit in $(UNITS); do \
-	  $(call synth_unit_if_stale,$$unit) || { status=1; continue; }; \
+	  $(call synth_unit_if_stale,$$unit) \
+	    || { note="layout of $$unit: FAILED, synthesis failed"; $(pnr_note); status=1; continue; }; \
 	  mkdir -p $(LAYOUT_DIR)/$$unit; \
 	  echo "layout of $$unit"; start=$$(date +%s); skew=$(LAYOUT_CTS_SKEW); \
 	  for entry in $(LAYOUT_CTS_SKEW_UNITS); do [ "$${entry%%:*}" = "$$unit" ] && skew=$${entry#*:}; done; \
@@ -232,28 +239,70 @@ pnr-layout:
 	    DESIGN_CONFIG=$(abspath $(LAYOUT_CONFIG)) UNIT=$$unit \
 	    UNIT_NETLIST=$(abspath $(SYNTH_DIR))/units/$$unit/$$unit.v \
 	    OPENROAD_EXE=$(LAYOUT_EXE) NUM_CORES=$(JOBS) $(LAYOUT_TOOL_ARGS) > $(LAYOUT_DIR)/$$unit/flow.log 2>&1 \
-	    || { echo "layout of $$unit: FAILED, log in $(LAYOUT_DIR)/$$unit/flow.log"; status=1; continue; }; \
+	    || { echo "layout of $$unit: FAILED, log in $(LAYOUT_DIR)/$$unit/flow.log"; \
+	         note="layout of $$unit: FAILED, the flow stopped after $$(( $$(date +%s) - start )) s"; $(pnr_note); \
+	         status=1; continue; }; \
 	  echo "layout of $$unit took $$(( $$(date +%s) - start )) s"; \
-	  $(PYTHON) syn/layout/check_layout.py --max-skew $(LAYOUT_MAX_SKEW) --sdc $(SYNTH_SDC) \
-	    $(LAYOUT_DIR)/$$unit $$unit || status=1; \
+	  result=$$($(PYTHON) syn/layout/check_layout.py --max-skew $(LAYOUT_MAX_SKEW) --sdc $(SYNTH_SDC) \
+	    $(LAYOUT_DIR)/$$unit $$unit 2>&1) || status=1; \
+	  echo "$$result"; note="$$(echo "$$result" | tail -n 1)"; $(pnr_note); \
 	done; \
 	if [ $$status -ne 0 ]; then echo "pnr-layout: failed"; exit 1; fi; \
 	echo "pnr-layout: passed"
 
 # The QR is laid out and proved by part (syn/qrd.mk), every other unit whole.
 PNR_UNITS = $(filter-out jsd_qrd,$(UNITS))
+PNR_DIR = $(BUILD_DIR)/pnr/$(VARIANT)
+
+# A unit of UNIT or UNITS that a build lacks fails its call, and is left out
+# of that build in a call for both.
+ifeq ($(VARIANT_GIVEN),)
+PNR_SELECTED = $(if $(UNIT),$(UNIT),$(if $(filter command line,$(origin UNITS)),$(UNITS)))
+PNR_UNKNOWN = $(filter-out $(foreach build,$(BUILDS),$(call build_units,$(build))),$(PNR_SELECTED))
+pnr_build = $(if $(PNR_SELECTED),$(if $(filter $(PNR_SELECTED),$(call build_units,$(1))), \
+	$(MAKE) --no-print-directory pnr VARIANT=$(1) UNIT="$(filter $(PNR_SELECTED),$(call build_units,$(1)))" \
+	  UNITS="$(filter $(PNR_SELECTED),$(call build_units,$(1)))" || status=1; ran="$$ran $(1)";, \
+	echo "pnr $(1): skipped as no unit of $(PNR_SELECTED) is in this build"; skipped="$$skipped $(1)";), \
+	$(MAKE) --no-print-directory pnr VARIANT=$(1) || status=1; ran="$$ran $(1)";)
 
 pnr:
-	@status=0; \
-	$(if $(PNR_UNITS),$(MAKE) --no-print-directory pnr-layout UNITS="$(PNR_UNITS)" || status=1;) \
-	$(if $(filter jsd_qrd,$(UNITS)),{ $(MAKE) --no-print-directory qrd-synth \
-	  && $(MAKE) --no-print-directory qrd-pnr \
-	  && $(MAKE) --no-print-directory qrd-equiv NETLIST=synth \
-	  && $(MAKE) --no-print-directory qrd-equiv NETLIST=routed; } || status=1;) \
-	$(if $(PNR_UNITS),$(MAKE) --no-print-directory pnr-equiv UNITS="$(PNR_UNITS)" || status=1;) \
-	$(MAKE) --no-print-directory pnr-netlist || status=1; \
+	@$(if $(PNR_UNKNOWN),echo "pnr: $(PNR_UNKNOWN) is no unit of any build"; exit 1)
+	@status=0; ran=; skipped=; \
+	$(foreach build,$(BUILDS),$(call pnr_build,$(build))) \
+	for build in $$ran; do \
+	  echo; echo "pnr $$build summary"; \
+	  sed 's/^/  /' $(BUILD_DIR)/pnr/$$build/summary.txt 2> /dev/null || echo "  no summary"; \
+	done; \
+	echo; for build in $$skipped; do echo "pnr $$build: skipped"; done; \
+	for build in $$ran; do \
+	  cat $(BUILD_DIR)/pnr/$$build/result 2> /dev/null || echo "pnr $$build: no result"; \
+	done; \
 	if [ $$status -ne 0 ]; then echo "pnr: failed"; exit 1; fi; \
-	echo "pnr: passed"
+	echo "pnr: passed in$$ran"
+else
+pnr:
+	@$(if $(filter-out $(SYNTH_UNITS),$(UNITS)),echo "pnr: $(filter-out $(SYNTH_UNITS),$(UNITS)) is no unit of the $(VARIANT) build"; exit 1)
+	@rm -rf $(PNR_DIR); mkdir -p $(PNR_DIR); summary=$(abspath $(PNR_DIR))/summary.txt; : > $$summary; status=0; \
+	step() { name=$$1; shift; \
+	  if $(MAKE) --no-print-directory "$$@" PNR_SUMMARY=$$summary; then \
+	    echo "$$name: passed" >> $$summary; \
+	  else \
+	    echo "$$name: FAILED" >> $$summary; status=1; return 1; \
+	  fi; }; \
+	$(if $(PNR_UNITS),step pnr-layout pnr-layout UNITS="$(PNR_UNITS)";) \
+	$(if $(filter jsd_qrd,$(UNITS)),if step qrd-synth qrd-synth; then \
+	  step qrd-pnr qrd-pnr; \
+	  step "qrd-equiv synth" qrd-equiv NETLIST=synth; \
+	  step "qrd-equiv routed" qrd-equiv NETLIST=routed; \
+	else \
+	  echo "qrd-pnr and qrd-equiv: not run without the QR parts" >> $$summary; \
+	fi;) \
+	$(if $(PNR_UNITS),step pnr-equiv pnr-equiv UNITS="$(PNR_UNITS)";) \
+	step pnr-netlist pnr-netlist; \
+	echo; echo "pnr $(VARIANT) summary"; sed 's/^/  /' $$summary; \
+	if [ $$status -ne 0 ]; then result="pnr $(VARIANT): failed"; else result="pnr $(VARIANT): passed"; fi; \
+	echo "$$result" > $(PNR_DIR)/result; echo "$$result"; [ $$status -eq 0 ]
+endif
 
 # MUTANTS
 # Survivors recorded in the table are listed known issues. Any other mutant

@@ -69,11 +69,14 @@ qrd-split:
 # Every part takes the common config and SDC, as a unit of the build does.
 qrd-pnr:
 	@rm -rf $(addprefix $(QRD_LAYOUT_DIR)/,$(QRD_SELECTED))
-	@test -n "$(FLOW_HOME)" || { echo "qrd-pnr: FLOW_HOME must name the folder of OpenROAD-flow-scripts"; exit 1; }
-	@test -n "$(LAYOUT_EXE)" || { echo "qrd-pnr: the layout tool is not installed"; exit 1; }
+	@test -n "$(FLOW_HOME)" || { echo "qrd-pnr: FLOW_HOME must name the folder of OpenROAD-flow-scripts"; \
+	  note="QR parts $(QRD_SELECTED): not run without FLOW_HOME"; $(pnr_note); exit 1; }
+	@test -n "$(LAYOUT_EXE)" || { echo "qrd-pnr: the layout tool is not installed"; \
+	  note="QR parts $(QRD_SELECTED): not run without the layout tool"; $(pnr_note); exit 1; }
 	@status=0; for part in $(QRD_SELECTED); do \
 	  netlist=$(abspath $(QRD_PART_DIR))/$$part.v; \
-	  test -s $$netlist || { echo "qrd-pnr: no netlist of $$part, run make qrd-synth"; status=1; continue; }; \
+	  test -s $$netlist || { echo "qrd-pnr: no netlist of $$part, run make qrd-synth"; \
+	    note="QR part $$part: FAILED, no netlist"; $(pnr_note); status=1; continue; }; \
 	  module=$$(awk '/^module /{ sub(/\(.*/, "", $$2); print $$2; exit }' $$netlist); \
 	  mkdir -p $(QRD_LAYOUT_DIR)/$$part; \
 	  echo "layout of $$part ($$module)"; start=$$(date +%s); \
@@ -82,10 +85,12 @@ qrd-pnr:
 	    OPENROAD_EXE=$(LAYOUT_EXE) NUM_CORES=$(JOBS) $(LAYOUT_TOOL_ARGS) $(QRD_LAYOUT_ARGS) \
 	    > $(QRD_LAYOUT_DIR)/$$part/flow.log 2>&1 \
 	    || { echo "layout of $$part: FAILED after $$(( $$(date +%s) - start )) s, log in $(QRD_LAYOUT_DIR)/$$part/flow.log"; \
+	         note="QR part $$part: FAILED, the flow stopped after $$(( $$(date +%s) - start )) s"; $(pnr_note); \
 	         status=1; continue; }; \
 	  echo "layout of $$part took $$(( $$(date +%s) - start )) s"; \
-	  $(PYTHON) syn/layout/check_layout.py --max-skew $(LAYOUT_MAX_SKEW) --sdc $(SYNTH_SDC) \
-	    $(QRD_LAYOUT_DIR)/$$part $$module || status=1; \
+	  result=$$($(PYTHON) syn/layout/check_layout.py --max-skew $(LAYOUT_MAX_SKEW) --sdc $(SYNTH_SDC) \
+	    $(QRD_LAYOUT_DIR)/$$part $$module 2>&1) || status=1; \
+	  echo "$$result"; note="QR part $$part: $$(echo "$$result" | tail -n 1)"; $(pnr_note); \
 	done; \
 	if [ $$status -ne 0 ]; then echo "qrd-pnr: failed"; exit 1; fi; \
 	echo "qrd-pnr: passed"
@@ -130,5 +135,6 @@ qrd-equiv:
 	    >> $(QRD_EQUIV_DIR)/summary.txt; \
 	done; \
 	echo; cat $(QRD_EQUIV_DIR)/summary.txt; \
+	[ -z "$(PNR_SUMMARY)" ] || sed 's/^/QR equivalence /' $(QRD_EQUIV_DIR)/summary.txt >> "$(PNR_SUMMARY)"; \
 	if [ $$status -ne 0 ]; then echo "qrd-equiv: some part is not proved equal to its RTL"; exit 1; fi; \
 	echo "qrd-equiv: every part proved equal to its RTL"

@@ -42,6 +42,7 @@ pnr-equiv:
 	  done; \
 	done; \
 	echo; cat $$summary; \
+	[ -z "$(PNR_SUMMARY)" ] || sed 's/^/equivalence /' $$summary >> "$(PNR_SUMMARY)"; \
 	if [ $$status -ne 0 ]; then echo "pnr-equiv: some netlist is not proved equal to its RTL"; exit 1; fi; \
 	echo "pnr-equiv: every netlist proved equal to its RTL"
 
@@ -80,9 +81,10 @@ endif
 netlist_run = start=$$(date +%s); status=0; ( $(2) ) > $(3) 2>&1 || status=$$?; \
 	seconds=$$(( $$(date +%s) - start )); \
 	if [ $$status -eq 0 ] && grep -q '^TEST PASSED' $(3); then \
-	  echo "$(1): passed in $$seconds s"; \
+	  echo "$(1): passed in $$seconds s"; note="$(1): passed in $$seconds s"; $(pnr_note); \
 	else \
-	  tail -n 20 $(3); echo "$(1): FAILED (exit $$status) after $$seconds s, log in $(3)"; exit 1; \
+	  tail -n 20 $(3); echo "$(1): FAILED (exit $$status) after $$seconds s, log in $(3)"; \
+	  note="$(1): FAILED (exit $$status) after $$seconds s"; $(pnr_note); exit 1; \
 	fi
 
 pnr-netlist:
@@ -91,7 +93,7 @@ pnr-netlist:
 	  $(MAKE) --no-print-directory pnr-netlist-test || status=1; \
 	  $(MAKE) --no-print-directory pnr-netlist-reset || status=1; \
 	else \
-	  status=1; \
+	  status=1; note="pnr-netlist $(VARIANT) test and reset: not run without a netlist"; $(pnr_note); \
 	fi; \
 	if [ $$status -ne 0 ]; then echo "pnr-netlist $(VARIANT): failed"; exit 1; fi; \
 	echo "pnr-netlist $(VARIANT): passed"
@@ -103,7 +105,7 @@ $(NETLIST_SYNTH_DIR)/jsd_top.v: $(SYNTH_INPUTS)
 	@echo "synthesis of the $(VARIANT) jsd_top with $(NETLIST_ENGINES) engine"
 	@rm -rf $(NETLIST_SYNTH_DIR); start=$$(date +%s); \
 	( $(call synth_design,jsd_top,rtl/jsd_$(VARIANT).f,$(SYNTH_SDC),$(NETLIST_SYNTH_DIR),,3,ENGINES=$(NETLIST_ENGINES)) ) \
-	  || { rm -f $@; exit 1; }; \
+	  || { rm -f $@; note="pnr-netlist $(VARIANT): synthesis of the top failed"; $(pnr_note); exit 1; }; \
 	echo "synthesis of jsd_top took $$(( $$(date +%s) - start )) s"; \
 	head -n 1 $(NETLIST_SYNTH_DIR)/summary.rpt
 
