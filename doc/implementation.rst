@@ -10,11 +10,17 @@ unit's own ports. The tools behind each step are named in the tools notes
 Synthesis
 ---------
 
-``make synth`` reads the file list of the build (``VARIANT=mm`` by default),
-keeps every macro as a black box timed by its Liberty view, and writes the
-netlist and reports to ``build/synth/<variant>/jsd_top``. The units are kept
-apart in this run only so that the cell report can count them. Registers keep
-the polarity of the RTL, which the equivalence check needs.
+``make synth`` synthesizes the whole of each shipped build, the mm build
+first and then the stream build, or only the build named by ``VARIANT``.
+Each run reads the file list of its build, keeps every macro as a black box
+timed by its Liberty view, and writes the netlist and reports to
+``build/synth/<variant>/jsd_top``. The units are kept apart in this run only
+so that the cell report can count them. Registers keep the polarity of the
+RTL, which the equivalence check needs. A build that fails does not stop the
+next one. Each build leaves its outcome in one line (``result`` beside its
+reports), and the run of both prints the two lines at its end. Until both
+builds became the default, ``make synth`` took the mm build only, so the runs
+of ``make synth`` named below are runs of the mm build.
 
 ``make synth-units`` synthesizes each unit alone, or only those named by
 ``UNIT``, into ``build/synth/<variant>/units``. We use it for the per-unit
@@ -24,7 +30,7 @@ Each run leaves ``summary.rpt`` beside the reports, with cells, registers,
 macros, the worst setup slack and the worst paths with their logic depth
 (cells between the launching register and the endpoint). The full run also
 gives the worst endpoint under each unit instance. Both targets fail when a
-setup slack is negative, after writing the reports.
+setup slack is negative or missing, after writing the reports.
 
 Synthesis reads the platform's technology LEF, its RVT cell LEF, the LEF of
 every macro and the wire RC figures that layout uses. The synthesis builds the
@@ -45,22 +51,50 @@ Layout
 ------
 
 The build is past 40,000 cells, so layout runs unit by unit from one config
-(``syn/layout/config.mk``) and the top's SDC. ``make pnr`` synthesizes each
-unit alone (the QR by part, see "Sorted QR layout by part"), or those named
-by ``UNIT``, unless its netlist is newer than the RTL, the SDC and the
-synthesis script, and hands the netlist to the stock OpenROAD-flow-scripts
-as ``SYNTH_NETLIST_FILES``. ``FLOW_HOME`` must name the flow's folder. The
-config reads only the macros that the netlist instantiates, places them by a
-script of its own (below), and times the design at the WC and BC corners. A
-hook at the end of the flow (``syn/layout/report_corners.tcl``) writes the
-setup and hold slack of each corner and counts signal nets that have no wire.
-``syn/layout/check_layout.py`` then fails the unit on any router violation,
-unrouted net, negative slack, or a final clock tree that skews more than
-50 ps (see the port delays below). It reads the skew from the clock skew
-section of the flow's final report, less the clock uncertainty that the
-report adds. A missing report, a missing section or a line it cannot parse
-fails the unit as well. ``make pnr-layout`` runs the layouts and these
-checks without the sign-off steps that follow.
+(``syn/layout/config.mk``) and the top's SDC. ``make pnr`` takes the mm build
+and then the stream build, or only the build named by ``VARIANT``. In each
+build it synthesizes each unit alone (the QR by part, see "Sorted QR layout by
+part"), or those named by ``UNIT``, unless its netlist is newer than the RTL,
+the SDC, the synthesis script and settings and the ``Makefile``, and hands the
+netlist to the stock OpenROAD-flow-scripts as ``SYNTH_NETLIST_FILES``.
+``FLOW_HOME`` must name the flow's folder. Each unit takes the parameters that
+``jsd_top`` gives it in the build. The twelve engines differ only by
+``ENGINE_ID``, which sets the engine number that each one compares on the load
+bus, so the engine is laid out and proved once, with its default of 0. Earlier
+layouts of the units are removed before the run starts, so that no later step
+can take one of them for a layout of this run. The config reads only the
+macros that the netlist instantiates, places them by a script of its own
+(below), and times the design at the WC and BC corners.
+
+A hook at the end of the flow (``syn/layout/report_corners.tcl``) writes the
+setup and hold slack of each corner, the cells and the die, the signal nets
+that have no wire, and the period of every clock. It runs the timer's own
+checks for inputs without a delay, outputs without a delay and unconstrained
+endpoints, each into a report of its own, and counts both the ports or pins
+that each report names and all its lines. It also writes the constraints as
+the layout holds them and the list of its ports. ``syn/layout/check_layout.py``
+then fails the unit on:
+
+- any router violation or unrouted net
+- negative setup or hold slack at WC or BC, or a worst slack of a period or
+  more, which means that no path was timed
+- a clock that the SDC does not create, a clock of the SDC that the layout
+  lacks, or a clock timed at a period other than the SDC's (2,778 ps for
+  ``i_clk``)
+- any finding of the three checks, and any port that lacks a min or a max
+  delay, rise or fall, on a clock of the SDC in the constraints that the
+  layout holds
+- a final clock tree that skews more than 50 ps (see the port delays below)
+
+It reads the skew from the clock skew section of the flow's final report,
+less the clock uncertainty that the report adds. A missing report, a missing
+section, a line given twice or a line it cannot parse fails the unit as well.
+The port delays are read twice, from the checks and from the constraints,
+because not every version of the timer's check finds a port that has only one
+of its two delays (see "Tools", section Notes, in ``tools/``). A unit whose
+synthesis fails is counted as failed, and the run goes on with the next.
+``make pnr-layout`` runs the layouts and these checks without the sign-off
+steps that follow.
 
 Every ASAP7 macro has its signal pins on M4 along one long side, on every
 second track. The automatic placer set the register files of ``jsd_dma`` and
@@ -134,7 +168,16 @@ any unit or step fails:
   stream build. We use one engine because the 12-engine top is about 2.7
   million cells, and the engine netlist is proved equal to its RTL by
   ``pnr-equiv``. The netlist keeps ``jsd_eng`` as a module with its own
-  ports, so that the mm testbench's engine monitors bind to it.
+  ports, so that the mm testbench's engine monitors bind to it. Where the
+  netlist cannot be synthesized, both runs count as failed.
+
+Each build's run ends with a summary of every unit, QR part and step, one line
+each, which is also kept in ``build/pnr/<variant>/summary.txt``. The run of
+both builds prints the two summaries again at its end. A unit of ``UNIT`` that
+a build lacks (``jsd_dma`` or ``jsd_sif``) fails a run of that build alone,
+and is left out of that build in a run of both. Until both builds became the
+default, ``make pnr`` took the mm build only, so the runs of ``make pnr``
+named below without ``VARIANT`` are runs of the mm build.
 
 Note that each macro has a single Liberty view, which the config reads for
 both corners, so the macros are timed the same at WC and BC.
