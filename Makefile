@@ -1,3 +1,6 @@
+# A build named on the command line or in the environment keeps synth and
+# pnr to that build. Without one they take every shipped build in turn.
+VARIANT_GIVEN := $(filter-out undefined,$(origin VARIANT))
 VARIANT ?= mm
 BUILD_DIR ?= build
 SEED ?= 1
@@ -42,10 +45,11 @@ help:
 	@echo "make test-random-start   run the tests of both lists that start the block from a"
 	@echo "                random or an all-ones state (they also run in make test)"
 	@echo "make versions   print the tool versions"
-	@echo "make synth      synthesize and time the whole build, per-unit counts in the report"
+	@echo "make synth      synthesize and time the whole of each build, per-unit counts in the"
+	@echo "                reports"
 	@echo "make synth-units   synthesize and time each unit alone (UNIT=NAME... for some)"
-	@echo "make pnr        lay out each unit alone (UNIT=NAME... for some, the QR by part with"
-	@echo "                qrd-pnr), then pnr-equiv (qrd-equiv) and pnr-netlist"
+	@echo "make pnr        lay out each unit of each build alone (UNIT=NAME... for some, the QR"
+	@echo "                by part with qrd-pnr), then pnr-equiv (qrd-equiv) and pnr-netlist"
 	@echo "make pnr-layout lay out and check each unit alone, without the steps that follow"
 	@echo "make pnr-equiv  prove each unit's synthesized and routed netlists equal to its RTL"
 	@echo "                (NETLIST=synth or routed for one of them, UNIT=NAME... for some)"
@@ -62,7 +66,8 @@ help:
 	@echo "                each of them and the rest of the unit (top) laid out alone"
 	@echo "                (PART=NAME for one), and proved by part"
 	@echo ""
-	@echo "VARIANT=mm|stream (now $(VARIANT)), SIM=default|verilator (now $(SIM)),"
+	@echo "VARIANT=mm|stream (now $(VARIANT), and synth and pnr take $(if $(VARIANT_GIVEN),only it,both)),"
+	@echo "SIM=default|verilator (now $(SIM)),"
 	@echo "SEED=N for a single test rule, TESTS=NAME,... to run some tests of a list,"
 	@echo "REPORT_ONLY=1 to merge and report the coverage data of an earlier run,"
 	@echo "BUILD_DIR=DIR for all outputs (now $(BUILD_DIR))."
@@ -115,8 +120,9 @@ versions:
 # count them. Alone, each unit is timed from the same SDC as the top.
 SYNTH_DIR = $(BUILD_DIR)/synth/$(VARIANT)
 SYNTH_SDC := syn/jsd_top.sdc
-SYNTH_UNITS = jsd_csr $(if $(filter stream,$(VARIANT)),jsd_sif,jsd_dma) \
+build_units = jsd_csr $(if $(filter stream,$(1)),jsd_sif,jsd_dma) \
 	jsd_hbuf jsd_qrd jsd_qhy jsd_disp jsd_eng jsd_rob
+SYNTH_UNITS = $(call build_units,$(VARIANT))
 UNITS = $(if $(UNIT),$(UNIT),$(SYNTH_UNITS))
 
 # Parameters that jsd_top gives a unit apart from its defaults, as
@@ -134,27 +140,52 @@ unit_parameters = $$(for entry in $(UNIT_PARAMETERS); do \
 # Every input of a synthesis of the build, for deciding whether a netlist is
 # up to date
 SYNTH_INPUTS = $(shell grep -v '^[+/]' rtl/jsd_$(VARIANT).f) rtl/jsd_$(VARIANT).f \
-	$(SYNTH_SDC) tools/synth.tcl Makefile
+	$(SYNTH_SDC) tools/synth.tcl tools/tools.mk Makefile
 
 # Synthesize unit $(1) alone unless its netlist is newer than every input.
-# Leaves the netlist's path in the shell variable netlist.
+# Leaves the netlist's path in the shell variable netlist, and fails without
+# a netlist where the synthesis fails.
 synth_unit_if_stale = netlist=$(SYNTH_DIR)/units/$(1)/$(1).v; \
 	if [ -s $$netlist ] && [ -z "$$(find $(SYNTH_INPUTS) -newer $$netlist | head -1)" ]; then \
 	  echo "synthesis of $(1) is up to date"; \
 	else \
 	  echo "synthesis of $(1)"; \
-	  $(call synth_design,$(1),rtl/jsd_$(VARIANT).f,$(SYNTH_SDC),$(SYNTH_DIR)/units/$(1),,3,$(call unit_parameters,$(1))) || exit 1; \
+	  ( $(call synth_design,$(1),rtl/jsd_$(VARIANT).f,$(SYNTH_SDC),$(SYNTH_DIR)/units/$(1),,3,$(call unit_parameters,$(1))) ) \
+	    || { rm -f $$netlist; false; }; \
 	fi
 
 # True only for a file that holds a slack figure of zero or more
 slack_met = awk '$$1 ~ /^-?[0-9.]+$$/ { seen = 1; if ($$1 < 0) missed = 1 } \
 	END { exit !seen || missed }' $(1)
 
+# Each build leaves its outcome in one line, which the run of both prints
+# again at its end.
+SYNTH_RESULT = $(BUILD_DIR)/synth/$(1)/jsd_top/result
+
+ifeq ($(VARIANT_GIVEN),)
 synth:
-	@$(call synth_design,jsd_top,rtl/jsd_$(VARIANT).f,$(SYNTH_SDC),$(SYNTH_DIR)/jsd_top,$(SYNTH_UNITS),20)
+	@status=0; for build in $(BUILDS); do \
+	  $(MAKE) --no-print-directory synth VARIANT=$$build || status=1; \
+	done; \
+	echo; for build in $(BUILDS); do \
+	  cat $(call SYNTH_RESULT,$$build) 2> /dev/null || echo "synth $$build: no result"; \
+	done; \
+	if [ $$status -ne 0 ]; then echo "synth: failed"; exit 1; fi; \
+	echo "synth: timing met in every build"
+else
+synth:
+	@rm -f $(addprefix $(SYNTH_DIR)/jsd_top/,summary.rpt worst_slack result)
+	@( $(call synth_design,jsd_top,rtl/jsd_$(VARIANT).f,$(SYNTH_SDC),$(SYNTH_DIR)/jsd_top,$(SYNTH_UNITS),20) ) \
+	  || { echo "synth $(VARIANT): synthesis failed" > $(call SYNTH_RESULT,$(VARIANT)); exit 1; }
 	@cat $(SYNTH_DIR)/jsd_top/summary.rpt
-	@$(call slack_met,$(SYNTH_DIR)/jsd_top/worst_slack) && echo "synth: timing met" \
-	  || { echo "synth: setup slack is negative or was not reported"; exit 1; }
+	@result=$(call SYNTH_RESULT,$(VARIANT)); figures="$$(head -n 1 $(SYNTH_DIR)/jsd_top/summary.rpt)"; \
+	if $(call slack_met,$(SYNTH_DIR)/jsd_top/worst_slack); then \
+	  echo "synth $(VARIANT): timing met, $$figures" > $$result; cat $$result; \
+	else \
+	  echo "synth $(VARIANT): setup slack is negative or was not reported, $$figures" > $$result; \
+	  cat $$result; exit 1; \
+	fi
+endif
 
 synth-units:
 	@status=0; for unit in $(UNITS); do \
@@ -186,39 +217,92 @@ LAYOUT_CTS_SKEW := 40
 # at 55.0 ps when built to 40 ps, once the look-ahead was added.
 LAYOUT_CTS_SKEW_UNITS := jsd_eng:30
 
+# Shell: append the line in the shell variable note to the summary of the pnr
+# call that runs this step, if any
+pnr_note = { [ -z "$(PNR_SUMMARY)" ] || echo "$$note" >> "$(PNR_SUMMARY)"; }
+
+# Earlier layouts of the units are removed first, so that no later step can
+# take one of them for a layout of this call.
 pnr-layout:
-	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME must name the folder of OpenROAD-flow-scripts"; exit 1; }
-	@test -n "$(LAYOUT_EXE)" || { echo "pnr: the layout tool is not installed"; exit 1; }
+	@rm -rf $(addprefix $(LAYOUT_DIR)/,$(UNITS))
+	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME must name the folder of OpenROAD-flow-scripts"; \
+	  note="layout of $(UNITS): not run without FLOW_HOME"; $(pnr_note); exit 1; }
+	@test -n "$(LAYOUT_EXE)" || { echo "pnr: the layout tool is not installed"; \
+	  note="layout of $(UNITS): not run without the layout tool"; $(pnr_note); exit 1; }
 	@status=0; for unit in $(UNITS); do \
-	  $(call synth_unit_if_stale,$$unit); \
-	  rm -rf $(LAYOUT_DIR)/$$unit; mkdir -p $(LAYOUT_DIR)/$$unit; \
+	  $(call synth_unit_if_stale,$$unit) \
+	    || { note="layout of $$unit: FAILED, synthesis failed"; $(pnr_note); status=1; continue; }; \
+	  mkdir -p $(LAYOUT_DIR)/$$unit; \
 	  echo "layout of $$unit"; start=$$(date +%s); skew=$(LAYOUT_CTS_SKEW); \
 	  for entry in $(LAYOUT_CTS_SKEW_UNITS); do [ "$${entry%%:*}" = "$$unit" ] && skew=$${entry#*:}; done; \
 	  $(MAKE) --no-print-directory -C $(LAYOUT_DIR)/$$unit -f $(FLOW_HOME)/Makefile \
 	    DESIGN_CONFIG=$(abspath $(LAYOUT_CONFIG)) UNIT=$$unit \
 	    UNIT_NETLIST=$(abspath $(SYNTH_DIR))/units/$$unit/$$unit.v \
 	    OPENROAD_EXE=$(LAYOUT_EXE) NUM_CORES=$(JOBS) $(LAYOUT_TOOL_ARGS) > $(LAYOUT_DIR)/$$unit/flow.log 2>&1 \
-	    || { echo "layout of $$unit: FAILED, log in $(LAYOUT_DIR)/$$unit/flow.log"; status=1; continue; }; \
+	    || { echo "layout of $$unit: FAILED, log in $(LAYOUT_DIR)/$$unit/flow.log"; \
+	         note="layout of $$unit: FAILED, the flow stopped after $$(( $$(date +%s) - start )) s"; $(pnr_note); \
+	         status=1; continue; }; \
 	  echo "layout of $$unit took $$(( $$(date +%s) - start )) s"; \
-	  $(PYTHON) syn/layout/check_layout.py --max-skew $(LAYOUT_MAX_SKEW) $(LAYOUT_DIR)/$$unit $$unit || status=1; \
+	  result=$$($(PYTHON) syn/layout/check_layout.py --max-skew $(LAYOUT_MAX_SKEW) --sdc $(SYNTH_SDC) \
+	    $(LAYOUT_DIR)/$$unit $$unit 2>&1) || status=1; \
+	  echo "$$result"; note="$$(echo "$$result" | tail -n 1)"; $(pnr_note); \
 	done; \
 	if [ $$status -ne 0 ]; then echo "pnr-layout: failed"; exit 1; fi; \
 	echo "pnr-layout: passed"
 
 # The QR is laid out and proved by part (syn/qrd.mk), every other unit whole.
 PNR_UNITS = $(filter-out jsd_qrd,$(UNITS))
+PNR_DIR = $(BUILD_DIR)/pnr/$(VARIANT)
+
+# A unit of UNIT or UNITS that a build lacks fails its call, and is left out
+# of that build in a call for both.
+ifeq ($(VARIANT_GIVEN),)
+PNR_SELECTED = $(if $(UNIT),$(UNIT),$(if $(filter command line,$(origin UNITS)),$(UNITS)))
+PNR_UNKNOWN = $(filter-out $(foreach build,$(BUILDS),$(call build_units,$(build))),$(PNR_SELECTED))
+pnr_build = $(if $(PNR_SELECTED),$(if $(filter $(PNR_SELECTED),$(call build_units,$(1))), \
+	$(MAKE) --no-print-directory pnr VARIANT=$(1) UNIT="$(filter $(PNR_SELECTED),$(call build_units,$(1)))" \
+	  UNITS="$(filter $(PNR_SELECTED),$(call build_units,$(1)))" || status=1; ran="$$ran $(1)";, \
+	echo "pnr $(1): skipped as no unit of $(PNR_SELECTED) is in this build"; skipped="$$skipped $(1)";), \
+	$(MAKE) --no-print-directory pnr VARIANT=$(1) || status=1; ran="$$ran $(1)";)
 
 pnr:
-	@status=0; \
-	$(if $(PNR_UNITS),$(MAKE) --no-print-directory pnr-layout UNITS="$(PNR_UNITS)" || status=1;) \
-	$(if $(filter jsd_qrd,$(UNITS)),{ $(MAKE) --no-print-directory qrd-synth \
-	  && $(MAKE) --no-print-directory qrd-pnr \
-	  && $(MAKE) --no-print-directory qrd-equiv NETLIST=synth \
-	  && $(MAKE) --no-print-directory qrd-equiv NETLIST=routed; } || status=1;) \
-	$(if $(PNR_UNITS),$(MAKE) --no-print-directory pnr-equiv UNITS="$(PNR_UNITS)" || status=1;) \
-	$(MAKE) --no-print-directory pnr-netlist || status=1; \
+	@$(if $(PNR_UNKNOWN),echo "pnr: $(PNR_UNKNOWN) is no unit of any build"; exit 1)
+	@status=0; ran=; skipped=; \
+	$(foreach build,$(BUILDS),$(call pnr_build,$(build))) \
+	for build in $$ran; do \
+	  echo; echo "pnr $$build summary"; \
+	  sed 's/^/  /' $(BUILD_DIR)/pnr/$$build/summary.txt 2> /dev/null || echo "  no summary"; \
+	done; \
+	echo; for build in $$skipped; do echo "pnr $$build: skipped"; done; \
+	for build in $$ran; do \
+	  cat $(BUILD_DIR)/pnr/$$build/result 2> /dev/null || echo "pnr $$build: no result"; \
+	done; \
 	if [ $$status -ne 0 ]; then echo "pnr: failed"; exit 1; fi; \
-	echo "pnr: passed"
+	echo "pnr: passed in$$ran"
+else
+pnr:
+	@$(if $(filter-out $(SYNTH_UNITS),$(UNITS)),echo "pnr: $(filter-out $(SYNTH_UNITS),$(UNITS)) is no unit of the $(VARIANT) build"; exit 1)
+	@rm -rf $(PNR_DIR); mkdir -p $(PNR_DIR); summary=$(abspath $(PNR_DIR))/summary.txt; : > $$summary; status=0; \
+	step() { name=$$1; shift; \
+	  if $(MAKE) --no-print-directory "$$@" PNR_SUMMARY=$$summary; then \
+	    echo "$$name: passed" >> $$summary; \
+	  else \
+	    echo "$$name: FAILED" >> $$summary; status=1; return 1; \
+	  fi; }; \
+	$(if $(PNR_UNITS),step pnr-layout pnr-layout UNITS="$(PNR_UNITS)";) \
+	$(if $(filter jsd_qrd,$(UNITS)),if step qrd-synth qrd-synth; then \
+	  step qrd-pnr qrd-pnr; \
+	  step "qrd-equiv synth" qrd-equiv NETLIST=synth; \
+	  step "qrd-equiv routed" qrd-equiv NETLIST=routed; \
+	else \
+	  echo "qrd-pnr and qrd-equiv: not run without the QR parts" >> $$summary; \
+	fi;) \
+	$(if $(PNR_UNITS),step pnr-equiv pnr-equiv UNITS="$(PNR_UNITS)";) \
+	step pnr-netlist pnr-netlist; \
+	echo; echo "pnr $(VARIANT) summary"; sed 's/^/  /' $$summary; \
+	if [ $$status -ne 0 ]; then result="pnr $(VARIANT): failed"; else result="pnr $(VARIANT): passed"; fi; \
+	echo "$$result" > $(PNR_DIR)/result; echo "$$result"; [ $$status -eq 0 ]
+endif
 
 # MUTANTS
 # Survivors recorded in the table are listed known issues. Any other mutant
