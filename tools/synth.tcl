@@ -28,6 +28,7 @@ set reset      [setting SYNTH_RESET i_rst_n]
 set stages     [setting SYNTH_STAGES none]
 set parameters [setting SYNTH_PARAMETERS none]
 set provable   [setting SYNTH_PROVABLE 0]
+set derate     [setting SYNTH_DERATE 0]
 
 file mkdir $out_dir
 set_thread_count $threads
@@ -43,6 +44,14 @@ read_liberty $macro_libs
 read_lef $lefs
 if {$wire_rc ne "none"} {
   source $wire_rc
+}
+
+# The estimate's wires are shorter than those of the timing report, which
+# grow with the area of the whole netlist, and synthesis spends all time to
+# spare on area. Paths between registers are therefore built for a derated
+# clock, while the report still times them at the clock of the SDC.
+if {$derate > 0} {
+  set_layout_estimate -figures [list derate $derate]
 }
 
 # DESIGN

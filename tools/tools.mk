@@ -92,6 +92,11 @@ SYNTH_THREADS ?= $(JOBS)
 SYNTH_WRITE_STAGES ?=
 SYNTH_KEEP_PORTS ?=
 
+# Late derate of the synthesis estimate on paths between registers (0.10
+# builds them for 90% of the period). Layout and every timing report use
+# the SDC alone.
+SYNTH_DERATE ?= 0.10
+
 # With SYNTH_PROVABLE=1 synthesis leaves out the rewrites that are hardest for
 # the equivalence check.
 SYNTH_PROVABLE ?=
@@ -104,7 +109,7 @@ synth_design = mkdir -p $(4) && \
 	SYNTH_KEEP="$(5)" SYNTH_PATHS=$(6) SYNTH_THREADS=$(SYNTH_THREADS) \
 	$(if $(7),SYNTH_PARAMETERS="$(7)") $(if $(SYNTH_WRITE_STAGES),SYNTH_STAGES=$(4)/stages) \
 	$(if $(SYNTH_KEEP_PORTS),SYNTH_KEEP_PORTS="$(SYNTH_KEEP_PORTS)") \
-	$(if $(SYNTH_PROVABLE),SYNTH_PROVABLE=1) \
+	$(if $(SYNTH_PROVABLE),SYNTH_PROVABLE=1) SYNTH_DERATE=$(SYNTH_DERATE) \
 	SYNTH_CELL_LIBS="$(SYNTH_CELL_LIBS)" SYNTH_MACRO_LIBS="$(SYNTH_MACRO_LIBS)" \
 	SYNTH_DONT_USE="$(SYNTH_DONT_USE)" SYNTH_LEFS="$(SYNTH_LEFS)" \
 	$(if $(SYNTH_WIRE_RC),SYNTH_WIRE_RC=$(SYNTH_WIRE_RC)) \
