@@ -74,7 +74,8 @@ S2     Residuals of both dimensions, as e, e + 8 and 8 - e (three trees
        per dimension), for the pair and again for the probe from the same
        b and diagonal. Child partial sums P - R[l][k] x of the rows below
        the level (one carry-save tree per component, without its final
-       add). Child u (one tree per component). ``jsd_pen``: the visited
+       add). Child u (one tree per component, also without its final
+       add). ``jsd_pen``: the visited
        level's next state for the four outcomes of the two compares, with
        the probe state after each, and the open
        mask and highest-set search of the level above, which give the
@@ -83,7 +84,8 @@ S2     Residuals of both dimensions, as e, e + 8 and 8 - e (three trees
        24 values).
 S3     Final adds of the child partial sums and their stack write. Rounded
        magnitudes q of the residuals and costs d = q^2 >> 8 (one 15 x 15
-       square each, four with the probe's). Product of the child u and the reciprocal (24 x 9).
+       square each, four with the probe's). Final add of the child u, and
+       its product with the reciprocal (24 x 9).
        Parent metric T of the level. ``jsd_pen``: open mask and highest-set
        search for both outcomes, and for the pair above its quadrature rank
        (the diagonal less the in-phase rank, a 7-bit subtraction) and its
@@ -126,13 +128,15 @@ The stages come to about two adds as follows.
   add, as a sum and a carry for S3. The residual is formed three times in
   parallel, as e, e + 8 and 8 - e, so that the magnitude of e plus 8
   costs no second add.
-  The residuals and the child u are written out as carry-save trees that
-  end in a carry-select add of 8-bit blocks, each block above the lowest
-  formed for both carries in. Written as operators, synthesis built each of
-  them with one ripple chain of up to 30 bits. The product rows enter each
-  tree first. In the residuals b from the stack read joins at the last
-  level, and in the child u the rows from registers (c L, -c and the ones of
-  the inverted rows) take two levels of their own.
+  The residuals are written out as carry-save trees that end in a
+  carry-select add of 8-bit blocks, each block above the lowest formed for
+  both carries in. Written as operators, synthesis built each of them with
+  one ripple chain of up to 30 bits. The child u is the same kind of tree
+  and leaves S2 as a sum and a carry, like the child partial sums, because
+  its rows start at the R RAM read. The product rows enter each tree first.
+  In the residuals b from the stack read joins at the last level, and in
+  the child u the rows from registers (c L, -c and the ones of the inverted
+  rows) take two levels of their own.
   The probe's residuals are the same three trees per dimension as the
   pair's, behind their own copies of the digits, of the diagonal and of the
   gates of the level row, so the pair's nets carry no more load than
@@ -141,10 +145,16 @@ The stages come to about two adds as follows.
   The λ̄ maxima take two compare levels behind an AND-OR context select.
   Each compare is formed from two 12-bit halves, a compare and an equality
   each, instead of one 24-bit chain.
-* S3: the squares and the estimate product are one tree and one add each, in
-  parallel, and the partial sums one add. The estimate product is written
-  as three 8 x 9 products of the parts of u, each with its own copy of the
-  mantissa. The maxima take two more compare levels. ``jsd_pen`` forms the
+* S3: the squares are one tree and one add each, and the partial sums one
+  add. The child u takes the carry-select add of 8-bit blocks that it had
+  in S2, and the estimate product follows it, so this path holds two adds
+  in series, within the budget of the stage. The product is written out as
+  nine rows u m_j 2^j, a carry-save tree of four levels and a carry-select
+  add of 8-bit blocks, because written as operators its add was one ripple
+  chain. The rows take the bits of each 8-bit part of u from their own copy
+  of the mantissa. The lowest part of u is ready first, and the highest
+  part meets the product rows of the top bits, whose carries come last
+  anyway. The maxima take two more compare levels. ``jsd_pen`` forms the
   quadrature rank of the pair above, a 7-bit subtraction, ahead of its
   zig-zag levels.
 * S4: every compare of s with a part is one tree of four operands, and the
@@ -342,8 +352,9 @@ Slice
 The slice of a level is computed when the level is entered, in S2 to S4 of
 the parent's visit (or of the root turn) and S1 of the level's first visit.
 
-* S2 forms u = b + c (L-1) of the child from the new path.
-* S3 forms the product of u and m, the top 9 bits of the reciprocal's
+* S2 forms u = b + c (L-1) of the child from the new path, as a sum and a
+  carry.
+* S3 adds them and forms the product of u and m, the top 9 bits of the reciprocal's
   mantissa. S4 shifts it into the estimate p = round(u m / 2^(shift-5)),
   clamped to the grid. u of 2^24 or more gives the top level and u <= 0
   gives 0.
@@ -705,10 +716,33 @@ final engine, laid out alone, meets setup and hold at WC and BC
 The R RAM has one macro row, so its wrapper's read row register selected
 nothing but still drove every bit of the read word through one buffer.
 The RAM wrappers now leave that register out when they have one row, which
-takes it off the child u with no change of latency. One change is left
-open. The child u could stop at carry-save form in S2 and be added in S3
-beside the estimate product, which moves work between stages and must be
-written here and reviewed before its RTL changes.
+takes it off the child u with no change of latency.
+
+Child u in carry-save form
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With the synthesis built for a derated clock, the full mm build missed on
+one class of path only, the child u from the R RAM read into the S3
+register of ``jsd_eng_calc``, in two of the twelve engines. The path holds
+the macro read, the AND-OR that takes the child's element of R from the
+word, the product terms, six levels of full adders and the carry-select
+add. We therefore end the child u in S2 at its carry-save tree, as the
+child partial sums already end, and register the sum and the carry of each
+component (64 more flops). S3 adds them with the same carry-select add and
+feeds the sum to the estimate product and to the S4 register of u. The u
+that ``jsd_eng_slice`` receives is therefore the value that S2 registered
+before, bit for bit, and so are the estimate and the slice.
+
+The add now lies ahead of the estimate product in S3. On the RTL before,
+the product had +378.1 ps in the engine alone (``make synth-units
+UNIT=jsd_eng``), and the add took about 600 ps of the S2 path, so the
+product as synthesis built it (one tree and a ripple add) would not absorb
+it. The product is therefore written out as described under Pipeline, and
+S3 holds one add of u and one product with a carry-select add. The sum and
+carry of u and the mantissa copies come from registers. No other stage
+changes, the pipeline keeps its four stages and the loop of one context
+its four cycles, and the stack write, the costs and every path into S4
+are untouched.
 
 Enumerator state write
 ~~~~~~~~~~~~~~~~~~~~~~
