@@ -807,6 +807,54 @@ search end, is stricter than needed. At the utilization point 48
 unreleased vectors would add 64 cycles to a search end of
 4 x budget + 32 and block grants in steady state.
 
+Bound step
+~~~~~~~~~~
+
+``jsd_disp_adm`` forms every case of the next bound from flops, and the
+grant, the allocation of an entry without a search (a killed entry or an
+end marker) and the test for entries ahead only choose among them. B is
+the bound, S the head's search end, O its output time and A the charge of
+the allocated entry in the bound. Every charge is 3 or more, so only the
+idle case needs the floor at zero.
+
+======================== ==================================================
+case                     next bound (thirds of a cycle)
+======================== ==================================================
+grant                    ``alone3`` if S is above B, else B + ``step3``
+grant, nothing ahead     ``alone3``
+entry without a search   B + A - 3
+the same, nothing ahead  A - 3
+no event                 B - 3, or 0 if B is 3 or less
+no event, nothing ahead  0
+======================== ==================================================
+
+The head's values are prepared when its record moves to the head
+(``prep_of``):
+
+=============== ==================================== ======================
+field           value                                used by
+=============== ==================================== ======================
+``step3``       O - 3                                grant
+``alone3``      S + O - 3 (O - 3 when unbounded)     grant
+``room3``       deadline - O                         check: B <= ``room3``
+``deadline3``   3 (4 x budget + 64)                  backlog check
+``search3``     3 (4 x budget + 41), 0 if unbounded  grant: S above B
+=============== ==================================== ======================
+
+The deadline is at least 192 thirds and O at most 127, so ``room3`` never
+goes below zero, and the check needs no add. The two sums with B are
+carry-select adds of 4-bit blocks written out in the RTL. Before, the full
+synthesis of the stream build timed a path from the head's unbounded flag
+through the compare and the add of the grant case into ``bound3_r`` at
+-124.1 ps (``make synth VARIANT=stream``), so the late grant had been put
+in front of the arithmetic. A sum that carries out saturates at
+``TIME3_MAX``, which the bound never comes near (about 20,700 thirds with
+65 items ahead, each charged at most 127). ``a_bound_no_carry`` checks this
+in simulation. The check reads its own copy of the head's unbounded flag
+(``head_unbounded_r``), kept apart in synthesis from the copy that the
+grant writes into the entry table (``i_grant_unbounded``) and that the load
+beat carries.
+
 Grant order
 -----------
 
@@ -953,11 +1001,33 @@ Timing details
   the same transfers.
 * ``jsd_disp`` keeps the release time and kind of the entry it is
   allocating in flops beside the request, so the admission bound no longer
-  reads through the wait queue. ``jsd_disp_adm`` works the next bound out
-  for every value of the grant, of the allocation of a killed entry and of
-  the test for entries ahead, and picks one at the end. The set of eligible
-  contexts is registered, worked out a cycle ahead from the next requests
-  and mask.
+  reads through the wait queue. The set of eligible contexts is registered,
+  worked out a cycle ahead from the next requests and mask.
+* ``jsd_disp_adm`` works the next bound out for every value of the grant,
+  of the allocation of an entry without a search and of the test for
+  entries ahead, and picks one at the end (section Bound step).
+* ``jsd_dma`` keeps the head entry of its job table for each of its five
+  parts in flops (``job_head_r``), so that no part reads its job through
+  the table's select on its own pointer. When a part pops its job, its head
+  is loaded with the next entry, and a launch into the entry that becomes
+  the head is loaded directly. The head equals the table entry at the
+  part's pointer whenever that entry is valid (``a_head_matches``), so no
+  latency changes.
+* The H and y packers of ``jsd_dma`` register the dead bit of their own job
+  (``job_dead_r``) from the dead bits of the next cycle, which ``jsd_dma``
+  forms from the killed input, the new errors and the retirements. The
+  flop equals the job's dead bit in the same cycle (``a_job_dead``), so a
+  kill stops a packer in the same cycle as before.
+* The y packer shifts and fills its word buffer without the kill test. In
+  the cycle a kill is seen the count does not move, and the drain that
+  follows clears it, so the words written then are never sent.
+  ``jsd_sif_out`` does the same with its byte buffer, whose count is
+  cleared in the cycle a kill is seen. In both units the kill test came
+  through the job table's select into every buffer word.
+* The y fetcher adds a burst only to the beat bits of the address inside
+  its 4 KB page. The page number comes from a copy kept one ahead
+  (``page_next_r``), chosen by the carry out of the page. No burst crosses
+  a page, so a carry out means that the burst ends it.
 * ``jsd_qhy_mac`` registers each lane's y twice, and each copy feeds two of
   the four real products, so the multiplier selects of one sample are not
   shared. Each product is split at the middle of y, so a stage holds an
