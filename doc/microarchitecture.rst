@@ -1018,12 +1018,18 @@ Timing details
   forms from the killed input, the new errors and the retirements. The
   flop equals the job's dead bit in the same cycle (``a_job_dead``), so a
   kill stops a packer in the same cycle as before.
-* The y packer shifts and fills its word buffer without the kill test. In
-  the cycle a kill is seen the count does not move, and the drain that
-  follows clears it, so the words written then are never sent.
-  ``jsd_sif_out`` does the same with its byte buffer, whose count is
-  cleared in the cycle a kill is seen. In both units the kill test came
-  through the job table's select into every buffer word.
+* The H and y packers keep their word buffers as rings with a read and a
+  write pointer. A beat that is taken is written at the write pointer
+  whatever leaves in the same cycle, and a beat or record that leaves is
+  read at the read pointer, so only the take reaches the buffer flops, as a
+  write enable per word. Before, the words were shifted down by what left,
+  and the emit decision and the fill position worked out from it reached
+  every buffer word (``u_hpack.buf_r`` at +110.9 ps and ``u_ypack.buf_r`` at
+  +9.9 ps in the full mm run, ``make synth``, on the RTL before this change).
+* ``jsd_sif_out`` shifts and fills its byte buffer without the kill test,
+  which came through the job table's select in ``jsd_sif`` into every
+  buffer byte. The count of a dead job is cleared in the cycle the kill is
+  seen, so the bytes written then are never sent.
 * The y fetcher adds a burst only to the beat bits of the address inside
   its 4 KB page. The page number comes from a copy kept one ahead
   (``page_next_r``), chosen by the carry out of the page. No burst crosses
