@@ -1026,6 +1026,11 @@ Timing details
   and the emit decision and the fill position worked out from it reached
   every buffer word (``u_hpack.buf_r`` at +110.9 ps and ``u_ypack.buf_r`` at
   +9.9 ps in the full mm run, ``make synth``, on the RTL before this change).
+* The write engine of ``jsd_dma`` works the fill end of a chunk, which
+  decides the beat push and the burst cut, from its own copy of the flag
+  for the start of the job's region (``fresh_fill_r``), kept apart in
+  synthesis. The other copy selects the byte rotation, the old beat and the
+  beat address, about 200 loads.
 * ``jsd_sif_out`` shifts and fills its byte buffer without the kill test,
   which came through the job table's select in ``jsd_sif`` into every
   buffer byte. The count of a dead job is cleared in the cycle the kill is
