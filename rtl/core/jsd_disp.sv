@@ -85,6 +85,12 @@ module jsd_disp
     $error("jsd_disp: LOAD_DRAIN_CYCLES leaves no room for the output of a record");
   end
 
+  // The admission compares the bound with the deadline less the output time,
+  // which must not go below zero, and takes one cycle off every charge.
+  if (2 ** COST_W > 3 * DEADLINE_SLACK || COST_KILLED < 3 || COST_CHUNK < 3) begin : g_charge_check
+    $error("jsd_disp: a release time is out of the range that the admission takes");
+  end
+
   // R as held here, upper triangle only.
   typedef struct packed {
     logic [NT_MAX-1:0][LEVEL_W-1:0] perm;
@@ -94,7 +100,9 @@ module jsd_disp
 
   // Values worked out once per vector for the head.
   typedef struct packed {
-    logic [COST_W-1:0]            cost3;
+    logic [COST_W-1:0]            step3;      // output time less one cycle
+    logic [TIME3_W-1:0]           alone3;     // search end plus step3
+    logic [TIME3_W-1:0]           room3;      // deadline less output time
     logic [TIME3_W-1:0]           deadline3;
     logic [TIME3_W-1:0]           search3;
     logic [BEAT_W-1:0]            beats_m1;   // load beats minus one
@@ -117,16 +125,19 @@ module jsd_disp
   endfunction
 
   // The search end of an unbounded vector is zero, which keeps the select on
-  // its flag off the path of the release bound.
+  // its flag off the path of the release bound. The sums that the bound and
+  // the check would add to the head's output time are formed here.
   function automatic prep_t prep_of(logic [BUDGET_W-1:0] budget, logic unbounded,
                                     logic [NT_W-1:0] nt, logic [NT_MAX-1:0][QAM_W-1:0] qam,
                                     logic [COST_W-1:0] cost3, logic [NT_MAX-1:0][LEVEL_W-1:0] perm);
     prep_t p;
     logic [TIME3_W-1:0] budget12;
     budget12 = (TIME3_W'(budget) << 3) + (TIME3_W'(budget) << 2);
-    p.cost3 = cost3;
+    p.step3 = cost3 - COST_W'(3);
     p.deadline3 = budget12 + TIME3_W'(3 * DEADLINE_SLACK);
     p.search3 = unbounded ? '0 : budget12 + TIME3_W'(3 * LOAD_DRAIN_CYCLES);
+    p.alone3 = p.search3 + TIME3_W'(p.step3);
+    p.room3 = p.deadline3 - TIME3_W'(cost3);
     p.beats_m1 = BEAT_W'((nt - 1'b1) >> 1);
     for (int k = 0; k < NT_MAX; k++) begin
       p.level_qam[k] = NT_W'(k) < nt ? qam[perm[k]] : '0;
@@ -241,6 +252,10 @@ module jsd_disp
   logic                   head_last_now;
   logic                   head_can_load;
   logic                   grant;
+
+  // The admission check reads its own copy of the unbounded flag, because
+  // the other one fans out to the entry table and the load beat.
+  (* keep *)logic                   head_unbounded_r;
 
   assign head_waiting = head_valid_r && !head_granted_r;
   assign head_last_now = (grant && head_prep_r.beats_m1 == '0)
@@ -409,6 +424,7 @@ module jsd_disp
   always_ff @(posedge i_clk) begin
     if (wait_move) begin
       head_vrec_r <= wait_vrec;
+      head_unbounded_r <= wait_vrec.vp.unbounded;
       head_r_r <= r_head;
       head_prep_r <= prep_of(
           wait_vrec.vp.budget,
@@ -431,26 +447,29 @@ module jsd_disp
       .COST_END_RUN(COST_END_RUN),
       .TIME3_W     (TIME3_W)
   ) u_adm (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_alloc_valid   (alloc_fire),
-      .i_alloc_tag     (i_alloc_tag),
-      .i_alloc_cost3   (alloc_cost3_r),
-      .i_alloc_live    (alloc_live_r),
-      .i_alloc_end     (o_alloc.eoj),
-      .i_grant_valid   (grant),
-      .i_grant_tag     (head_tag_r),
-      .i_rel_valid     (i_rel_valid),
-      .i_rel_tag       (i_rel_tag),
-      .i_rel_end_valid (i_rel_end_valid),
-      .i_head_valid    (head_waiting),
-      .i_head_unbounded(head_vrec_r.vp.unbounded),
-      .i_head_cost3    (head_prep_r.cost3),
-      .i_head_deadline3(head_prep_r.deadline3),
-      .i_head_search3  (head_prep_r.search3),
-      .i_behind_valid  (wait_alloc_done_r),
-      .i_behind_cost3  (alloc_cost3_r),
-      .o_admit         (admit)
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_alloc_valid    (alloc_fire),
+      .i_alloc_tag      (i_alloc_tag),
+      .i_alloc_cost3    (alloc_cost3_r),
+      .i_alloc_live     (alloc_live_r),
+      .i_alloc_end      (o_alloc.eoj),
+      .i_grant_valid    (grant),
+      .i_grant_tag      (head_tag_r),
+      .i_rel_valid      (i_rel_valid),
+      .i_rel_tag        (i_rel_tag),
+      .i_rel_end_valid  (i_rel_end_valid),
+      .i_head_valid     (head_waiting),
+      .i_head_unbounded (head_unbounded_r),
+      .i_grant_unbounded(head_vrec_r.vp.unbounded),
+      .i_head_step3     (head_prep_r.step3),
+      .i_head_alone3    (head_prep_r.alone3),
+      .i_head_room3     (head_prep_r.room3),
+      .i_head_deadline3 (head_prep_r.deadline3),
+      .i_head_search3   (head_prep_r.search3),
+      .i_behind_valid   (wait_alloc_done_r),
+      .i_behind_cost3   (alloc_cost3_r),
+      .o_admit          (admit)
   );
 
   // LOAD BEATS

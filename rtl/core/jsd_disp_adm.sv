@@ -28,11 +28,14 @@ module jsd_disp_adm
 
     // HEAD AND THE ENTRIES BEHIND IT
     input  logic               i_head_valid,
-    input  logic               i_head_unbounded,
-    input  logic [ COST_W-1:0] i_head_cost3,
-    input  logic [TIME3_W-1:0] i_head_deadline3,  // 3 (4 budget + 64)
-    input  logic [TIME3_W-1:0] i_head_search3,    // 3 (4 budget + load and drain), 0 if unbounded
-    input  logic               i_behind_valid,    // a younger entry is allocated and held
+    input  logic               i_head_unbounded,   // for the check
+    input  logic               i_grant_unbounded,  // the same flag, for the table and count
+    input  logic [ COST_W-1:0] i_head_step3,       // output time less one cycle
+    input  logic [TIME3_W-1:0] i_head_alone3,      // search end plus output time less one cycle
+    input  logic [TIME3_W-1:0] i_head_room3,       // deadline less output time
+    input  logic [TIME3_W-1:0] i_head_deadline3,   // 3 (4 budget + 64)
+    input  logic [TIME3_W-1:0] i_head_search3,     // 3 (4 budget + load and drain), 0 if unbounded
+    input  logic               i_behind_valid,     // a younger entry is allocated and held
     input  logic [ COST_W-1:0] i_behind_cost3,
     output logic               o_admit
 );
@@ -88,7 +91,7 @@ module jsd_disp_adm
         unbounded_r[alloc_tag_r] <= 1'b0;
       end
       if (i_grant_valid) begin
-        unbounded_r[i_grant_tag] <= i_head_unbounded;
+        unbounded_r[i_grant_tag] <= i_grant_unbounded;
       end
     end
   end
@@ -124,7 +127,7 @@ module jsd_disp_adm
       backlog_r <= backlog_r + (i_alloc_valid ? BACKLOG_W'(i_alloc_cost3) : '0)
           - BACKLOG_W'(rel_charge3);
       unbounded_count_r <= unbounded_count_r
-          + COUNT_W'(i_grant_valid && i_head_unbounded)
+          + COUNT_W'(i_grant_valid && i_grant_unbounded)
           - COUNT_W'(rel_valid_r && rel_unbounded);
     end
   end
@@ -146,54 +149,75 @@ module jsd_disp_adm
   // chunk and one cycle for a killed entry, which has no chunk but still
   // takes a release cycle. Scaling by three keeps the 4/3 exact. With
   // nothing ahead the bound is zero.
-  logic [TIME3_W-1:0] bound3_r;
-  logic [TIME3_W-1:0] head_out3;
-  logic [TIME3_W-1:0] alloc_out3;
+  localparam int unsigned BLOCK_W = 4;
+  localparam int unsigned BLOCKS = TIME3_W / BLOCK_W;
 
-  assign head_out3  = TIME3_W'(i_head_cost3);
-  assign alloc_out3 = i_alloc_end ? TIME3_W'(COST_END_RUN) : TIME3_W'(i_alloc_cost3);
+  if (BLOCKS * BLOCK_W != TIME3_W) begin : g_block_check
+    $error("jsd_disp_adm: TIME3_W must be a whole number of sum blocks");
+  end
 
-  // One cycle of the bound from a given base. The grant adds the head, a
-  // killed entry its release time and an end marker COST_END_RUN.
-  function automatic logic [TIME3_W-1:0] bound_step(
-      logic [TIME3_W-1:0] base, logic [TIME3_W-1:0] peak_in, logic [TIME3_W-1:0] add);
-    logic [TIME3_W-1:0] peak;
-    logic [  TIME3_W:0] sum;
-    logic [TIME3_W-1:0] now;
-    peak = peak_in > base ? peak_in : base;
-    sum  = {1'b0, peak} + {1'b0, add};
-    now  = sum[TIME3_W] ? TIME3_MAX : sum[TIME3_W-1:0];
-    return now > TIME3_W'(3) ? now - TIME3_W'(3) : '0;
+  // Carry-select sum, each block above the lowest formed for both carries
+  // in and chosen by the carry out of the block below. It is written out
+  // because synthesis shared a plain add among the cases of the bound and
+  // placed the late grant in front of it.
+  function automatic logic [TIME3_W:0] select_sum(logic [TIME3_W-1:0] a, logic [TIME3_W-1:0] b);
+    logic [TIME3_W-1:0]              sum;
+    logic                            carry;
+    logic [        1:0]              chain;  // [1] for a carry in
+    logic [        1:0][BLOCK_W-1:0] bits;
+    carry = 1'b0;
+    for (int unsigned k = 0; k < BLOCKS; k++) begin
+      chain = 2'b10;
+      for (int unsigned i = 0; i < BLOCK_W; i++) begin
+        for (int unsigned c = 0; c < 2; c++) begin
+          bits[c][i] = a[k*BLOCK_W+i] ^ b[k*BLOCK_W+i] ^ chain[c];
+          chain[c] = (a[k*BLOCK_W+i] & b[k*BLOCK_W+i])
+                   | ((a[k*BLOCK_W+i] | b[k*BLOCK_W+i]) & chain[c]);
+        end
+      end
+      sum[k*BLOCK_W+:BLOCK_W] = carry ? bits[1] : bits[0];
+      carry = carry ? chain[1] : chain[0];
+    end
+    return {carry, sum};
   endfunction
 
-  // Every case is worked out at once, and the grant, the allocation of an
+  logic [TIME3_W-1:0] bound3_r;
+  logic [ COST_W-1:0] alloc_step3;  // the allocated item's charge in the bound, less one cycle
+  logic [  TIME3_W:0] grant_sum;
+  logic [  TIME3_W:0] alloc_sum;
+
+  assign alloc_step3 = i_alloc_end ? COST_W'(COST_END_RUN - 3) : i_alloc_cost3 - COST_W'(3);
+  assign grant_sum   = select_sum(bound3_r, TIME3_W'(i_head_step3));
+  assign alloc_sum   = select_sum(bound3_r, TIME3_W'(alloc_step3));
+
+  // Every case is worked out from flops, and the grant, the allocation of an
   // item with no search and the test for items ahead only pick one at the
-  // end, since all three come late.
+  // end, since all three come late. Every charge is at least one cycle, so
+  // only the idle step can reach zero, and a sum that carries out saturates.
   logic [TIME3_W-1:0] bound_idle;
-  logic [TIME3_W-1:0] bound_idle_empty;
   logic [TIME3_W-1:0] bound_killed;
   logic [TIME3_W-1:0] bound_killed_empty;
   logic [TIME3_W-1:0] bound_grant;
-  logic [TIME3_W-1:0] bound_grant_empty;
+  logic               search_late;  // the head's search ends after the bound
   logic               unsearched_alloc;  // a killed entry or an end marker
 
-  assign bound_idle         = bound_step(bound3_r, '0, '0);
-  assign bound_idle_empty   = bound_step('0, '0, '0);
-  assign bound_killed       = bound_step(bound3_r, '0, alloc_out3);
-  assign bound_killed_empty = bound_step('0, '0, alloc_out3);
-  assign bound_grant        = bound_step(bound3_r, i_head_search3, head_out3);
-  assign bound_grant_empty  = bound_step('0, i_head_search3, head_out3);
-  assign unsearched_alloc   = i_alloc_valid && !i_alloc_live;
+  assign search_late = i_head_search3 > bound3_r;
+  assign bound_idle = bound3_r > TIME3_W'(3) ? bound3_r - TIME3_W'(3) : '0;
+  assign bound_killed = alloc_sum[TIME3_W] ? TIME3_MAX : alloc_sum[TIME3_W-1:0];
+  assign bound_killed_empty = TIME3_W'(alloc_step3);
+  assign bound_grant        = search_late ? i_head_alone3
+      : (grant_sum[TIME3_W] ? TIME3_MAX : grant_sum[TIME3_W-1:0]);
+  assign unsearched_alloc = i_alloc_valid && !i_alloc_live;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       bound3_r <= '0;
     end else if (i_grant_valid) begin
-      bound3_r <= restart ? bound_grant_empty : bound_grant;
+      bound3_r <= restart ? i_head_alone3 : bound_grant;
     end else if (unsearched_alloc) begin
       bound3_r <= restart ? bound_killed_empty : bound_killed;
     end else begin
-      bound3_r <= restart ? bound_idle_empty : bound_idle;
+      bound3_r <= restart ? '0 : bound_idle;
     end
   end
 
@@ -201,23 +225,20 @@ module jsd_disp_adm
   // The head leaves by max(bound, own search end) plus its own output time,
   // and never before the whole backlog up to it has moved. Its own search
   // end always fits, because the overhead plus the largest record is under
-  // 64 cycles. Both tests are made for either value of the late selects.
-  logic [    TIME3_W:0] head_leave3;
+  // 64 cycles, and its output time alone fits any deadline, which is at
+  // least 192 thirds. Both tests are made for either value of the late
+  // selects.
   logic [BACKLOG_W-1:0] backlog_to_head;
   logic                 leave_fits;
-  logic                 leave_fits_empty;
   logic                 backlog_fits;
   logic                 backlog_fits_alone;
   logic                 fits;
 
-  assign head_leave3 = {1'b0, bound3_r} + {1'b0, head_out3};
-  assign leave_fits = head_leave3 <= {1'b0, i_head_deadline3};
-  assign leave_fits_empty = {1'b0, head_out3} <= {1'b0, i_head_deadline3};
+  assign leave_fits = bound3_r <= i_head_room3;
   assign backlog_to_head = backlog_r - BACKLOG_W'(i_behind_cost3);
   assign backlog_fits = 32'(backlog_to_head) <= 32'(i_head_deadline3);
   assign backlog_fits_alone = 32'(backlog_r) <= 32'(i_head_deadline3);
-  assign fits = (restart ? leave_fits_empty : leave_fits)
-      && (i_behind_valid ? backlog_fits : backlog_fits_alone);
+  assign fits = (restart || leave_fits) && (i_behind_valid ? backlog_fits : backlog_fits_alone);
 
   assign o_admit = i_head_valid && (i_head_unbounded || (unbounded_count_r == '0 && fits));
 
@@ -253,6 +274,24 @@ module jsd_disp_adm
   a_unbounded_no_search :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_head_valid && i_head_unbounded |-> i_head_search3 == '0);
+
+  a_unbounded_copies :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_head_valid |-> i_head_unbounded == i_grant_unbounded);
+
+  a_unsearched_charge :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      unsearched_alloc |-> i_alloc_end || i_alloc_cost3 >= COST_W'(3));
+
+  a_head_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_head_valid |-> 32'(i_head_alone3) == 32'(i_head_search3) + 32'(i_head_step3)
+      && i_head_room3 <= i_head_deadline3);
+
+  a_bound_no_carry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(i_grant_valid && !restart && !search_late && grant_sum[TIME3_W])
+      && !(unsearched_alloc && !restart && alloc_sum[TIME3_W]));
 
 `ifndef SYNTHESIS
   // The head and the entry behind it are the two youngest items.
@@ -313,7 +352,7 @@ module jsd_disp_adm
       pending_unbounded_r <= 1'b0;
     end else begin
       if (i_grant_valid) begin
-        shadow_r[grant_slot].unbounded <= i_head_unbounded;
+        shadow_r[grant_slot].unbounded <= i_grant_unbounded;
       end
       if (i_alloc_valid) begin
         shadow_r[shadow_tail_r] <= '{
@@ -331,7 +370,7 @@ module jsd_disp_adm
       shadow_backlog_r <= shadow_backlog_r + (i_alloc_valid ? BACKLOG_W'(i_alloc_cost3) : '0)
           - (report ? BACKLOG_W'(shadow_oldest.cost3) : '0);
       shadow_unbounded_r <= shadow_unbounded_r
-          + COUNT_W'(i_grant_valid && i_head_unbounded)
+          + COUNT_W'(i_grant_valid && i_grant_unbounded)
           - COUNT_W'(report && shadow_oldest.unbounded);
       pending_valid_r <= report;
       pending_cost3_r <= report ? shadow_oldest.cost3 : '0;
