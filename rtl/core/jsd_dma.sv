@@ -89,19 +89,17 @@ module jsd_dma
   // Each part walks the launched jobs with its own pointer. The write
   // engine is always the last to leave a job, but every pointer is checked
   // before an entry is reused.
-  jsd_launch_t                          jobs_r      [ JOBS];
+  jsd_launch_t                          jobs_r      [JOBS];
   logic        [JPTR_W-1:0]             job_wr_r;
   logic        [ USERS-1:0][JPTR_W-1:0] job_rd_r;
   logic        [ USERS-1:0]             job_valid;
   logic        [ USERS-1:0]             job_pop;
-  jsd_launch_t                          job_head    [USERS];
   logic                                 launch_fire;
 
   always_comb begin
     o_launch_ready = i_rst_n;
     for (int u = 0; u < USERS; u++) begin
       job_valid[u] = job_rd_r[u] != job_wr_r;
-      job_head[u]  = jobs_r[job_rd_r[u][JPTR_W-2:0]];
       if (job_wr_r - job_rd_r[u] == JPTR_W'(JOBS)) begin
         o_launch_ready = 1'b0;
       end
@@ -132,11 +130,38 @@ module jsd_dma
     end
   end
 
+  // JOB HEADS
+  // Each part reads its job from a head register of its own, not through the
+  // table's select on its pointer, which fanned out to every field. A pop
+  // loads the next entry, and a launch into the entry that becomes the head
+  // is loaded directly. The head equals the entry at the pointer whenever
+  // that entry is valid.
+  jsd_launch_t             job_head_r  [USERS];
+  logic        [USERS-1:0] head_launch;
+
+  always_comb begin
+    for (int u = 0; u < USERS; u++) begin
+      head_launch[u] = launch_fire && job_wr_r == (job_pop[u] ? job_rd_r[u] + 1'b1 : job_rd_r[u]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int u = 0; u < USERS; u++) begin
+      if (head_launch[u]) begin
+        job_head_r[u] <= i_launch;
+      end else if (job_pop[u]) begin
+        job_head_r[u] <= jobs_r[(JPTR_W-1)'(job_rd_r[u]+1'b1)];
+      end
+    end
+  end
+
   // ERRORS
   // A job hit by an error response is dropped here at once, before the
   // killed bit comes back from the registers.
   logic [RING_DEPTH-1:0] dead_r;
+  logic [RING_DEPTH-1:0] dead_nxt;
   logic [RING_DEPTH-1:0] dead;
+  logic [RING_DEPTH-1:0] dead_ahead;  // dead as it will be in the next cycle
   logic [RING_DEPTH-1:0] err_pend_r;
   logic [RING_DEPTH-1:0] err_new;
   logic [RING_DEPTH-1:0] err_sent;
@@ -162,7 +187,9 @@ module jsd_dma
     end
   end
 
-  assign dead = killed_r | dead_r;
+  assign dead       = killed_r | dead_r;
+  assign dead_nxt   = (dead_r | err_new) & ~retire_mask;
+  assign dead_ahead = i_killed | dead_nxt;
 
   always_comb begin
     err_any   = 1'b0;
@@ -187,7 +214,7 @@ module jsd_dma
       err_pend_r      <= '0;
       bus_err_valid_r <= 1'b0;
     end else begin
-      dead_r          <= (dead_r | err_new) & ~retire_mask;
+      dead_r          <= dead_nxt;
       err_pend_r      <= (err_pend_r | (err_new & ~dead_r)) & ~err_sent & ~retire_mask;
       bus_err_valid_r <= err_any;
     end
@@ -268,7 +295,7 @@ module jsd_dma
       .i_rst_n      (i_rst_n),
       .i_dead       (dead),
       .i_job_valid  (job_valid[U_HFETCH]),
-      .i_job        (job_head[U_HFETCH]),
+      .i_job        (job_head_r[U_HFETCH]),
       .o_job_pop    (job_pop[U_HFETCH]),
       .o_alloc_valid(o_alloc_valid),
       .i_alloc_ready(i_alloc_ready),
@@ -300,7 +327,7 @@ module jsd_dma
       .i_rst_n    (i_rst_n),
       .i_dead     (dead),
       .i_job_valid(job_valid[U_YFETCH]),
-      .i_job      (job_head[U_YFETCH]),
+      .i_job      (job_head_r[U_YFETCH]),
       .o_job_pop  (job_pop[U_YFETCH]),
       .o_req_valid(req_valid[1]),
       .i_req_ready(req_ready[1]),
@@ -386,9 +413,9 @@ module jsd_dma
   jsd_dma_hpack u_hpack (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_dead       (dead),
+      .i_dead_ahead (dead_ahead),
       .i_job_valid  (job_valid[U_HPACK]),
-      .i_job        (job_head[U_HPACK]),
+      .i_job        (job_head_r[U_HPACK]),
       .o_job_pop    (job_pop[U_HPACK]),
       .i_cmd_valid  (hcmd_valid),
       .o_cmd_ready  (hcmd_ready),
@@ -411,9 +438,9 @@ module jsd_dma
   jsd_dma_ypack u_ypack (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_dead      (dead),
+      .i_dead_ahead(dead_ahead),
       .i_job_valid (job_valid[U_YPACK]),
-      .i_job       (job_head[U_YPACK]),
+      .i_job       (job_head_r[U_YPACK]),
       .o_job_pop   (job_pop[U_YPACK]),
       .i_cmd_valid (ycmd_valid),
       .o_cmd_ready (ycmd_ready),
@@ -435,7 +462,7 @@ module jsd_dma
       .i_rst_n       (i_rst_n),
       .i_dead        (dead),
       .i_job_valid   (job_valid[U_WRITE]),
-      .i_job         (job_head[U_WRITE]),
+      .i_job         (job_head_r[U_WRITE]),
       .o_job_pop     (job_pop[U_WRITE]),
       .i_chunk_valid (i_chunk_valid),
       .o_chunk_ready (o_chunk_ready),
@@ -474,6 +501,30 @@ module jsd_dma
 
   a_pop_has_job :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (job_pop & ~job_valid) == '0);
+
+  logic [USERS-1:0] head_ok;
+
+  always_comb begin
+    for (int u = 0; u < USERS; u++) begin
+      head_ok[u] = !job_valid[u] || job_head_r[u] == jobs_r[job_rd_r[u][JPTR_W-2:0]];
+    end
+  end
+
+  a_head_matches :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) head_ok == '1);
+
+  // The packers register their dead bit from dead_ahead
+  logic [RING_DEPTH-1:0] dead_ahead_r;
+  logic                  dead_ahead_seen_r;
+
+  always_ff @(posedge i_clk) begin
+    dead_ahead_r      <= dead_ahead;
+    dead_ahead_seen_r <= i_rst_n;
+  end
+
+  a_dead_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      dead_ahead_seen_r |-> dead == dead_ahead_r);
 
   logic [JOB_W-1:0] retire_count_r;
 

@@ -7,7 +7,7 @@ module jsd_dma_hpack
 ) (
     input logic                  i_clk,
     input logic                  i_rst_n,
-    input logic [RING_DEPTH-1:0] i_dead,
+    input logic [RING_DEPTH-1:0] i_dead_ahead, // dead bits of the next cycle
 
     // JOB
     input  logic        i_job_valid,
@@ -40,6 +40,14 @@ module jsd_dma_hpack
 
   localparam int unsigned BUF_WORDS = 2 * WORDS_PER_BEAT;
   localparam int unsigned COUNT_W = $clog2(BUF_WORDS + 1);
+  localparam int unsigned PTR_W = $clog2(BUF_WORDS);
+
+  // Word n places after ptr in the ring buffer
+  function automatic logic [PTR_W-1:0] ring_add(logic [PTR_W-1:0] ptr, int unsigned n);
+    int unsigned place;
+    place = int'(ptr) + n;
+    return PTR_W'(place >= BUF_WORDS ? place - BUF_WORDS : place);
+  endfunction
 
   typedef enum logic [1:0] {
     S_RUN,    // matrices from read data
@@ -54,15 +62,25 @@ module jsd_dma_hpack
   state_e               state_nxt;
   logic   [ WORD_W-1:0] buf_r                               [BUF_WORDS];
   logic   [COUNT_W-1:0] count_r;
+  logic   [  PTR_W-1:0] rd_ptr_r;  // oldest word
+  logic   [  PTR_W-1:0] wr_ptr_r;  // next free word
   logic   [        6:0] left_r;  // words left in the matrix
   logic   [BEATS_W-1:0] burst_beat_r;
   logic                 slot_end_r;
   logic                 cmd_end_r;
+  logic                 job_dead_r;
   logic   [        6:0] mat_words;
   logic                 stop;
 
+  // The job's dead bit is registered from the bits of the next cycle, so it
+  // is the bit of this cycle. The job does not change while the packer is
+  // active, and it is already the head in the cycle before.
+  always_ff @(posedge i_clk) begin
+    job_dead_r <= i_dead_ahead[i_job.job];
+  end
+
   assign mat_words = 7'(i_job.params.nr * i_job.params.nt);
-  assign stop      = i_dead[i_job.job] || i_job.bad;
+  assign stop      = job_dead_r || i_job.bad;
 
   // OUTPUT SLICE
   // Beats leave through a register slice whose ready is registered, so the
@@ -120,7 +138,7 @@ module jsd_dma_hpack
     if (emit_data) begin
       for (int w = 0; w < WORDS_PER_BEAT; w++) begin
         if (w < 32'(take_words)) begin
-          out_nxt.beat.data[w] = buf_r[w];
+          out_nxt.beat.data[w] = buf_r[ring_add(rd_ptr_r, w)];
         end
       end
     end
@@ -172,35 +190,29 @@ module jsd_dma_hpack
   assign o_data_ready = data_fire;
 
   // WORD BUFFER
-  logic [ WORD_W-1:0] buf_nxt   [BUF_WORDS];
+  // A ring, written at the write pointer and read at the read pointer, so
+  // that a beat leaving does not move the words and only a take reaches
+  // the buffer flops.
   logic [COUNT_W-1:0] count_nxt;
+  logic [  PTR_W-1:0] rd_ptr_nxt;
+  logic [  PTR_W-1:0] wr_ptr_nxt;
 
   always_comb begin
-    for (int i = 0; i < BUF_WORDS; i++) begin
-      buf_nxt[i] = '0;
-      for (int k = 0; k <= WORDS_PER_BEAT; k++) begin
-        if (i + k < BUF_WORDS && emit_data && k == 32'(take_words)) begin
-          buf_nxt[i] = buf_r[i+k];
-        end
-      end
-      if (!emit_data) begin
-        buf_nxt[i] = buf_r[i];
-      end
-      for (int w = 0; w < WORDS_PER_BEAT; w++) begin
-        if (take && 32'(count_after) + w == i) begin
-          buf_nxt[i] = i_data[WORD_W*w+:WORD_W];
-        end
-      end
-    end
-    count_nxt = count_after + (take ? COUNT_W'(WORDS_PER_BEAT) : '0);
+    count_nxt  = count_after + (take ? COUNT_W'(WORDS_PER_BEAT) : '0);
+    rd_ptr_nxt = emit_data ? ring_add(rd_ptr_r, int'(take_words)) : rd_ptr_r;
+    wr_ptr_nxt = take ? ring_add(wr_ptr_r, WORDS_PER_BEAT) : wr_ptr_r;
     if (state_r != S_RUN) begin
-      count_nxt = '0;
+      count_nxt  = '0;
+      rd_ptr_nxt = '0;
+      wr_ptr_nxt = '0;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    for (int i = 0; i < BUF_WORDS; i++) begin
-      buf_r[i] <= buf_nxt[i];
+    for (int w = 0; w < WORDS_PER_BEAT; w++) begin
+      if (take) begin
+        buf_r[ring_add(wr_ptr_r, w)] <= i_data[WORD_W*w+:WORD_W];
+      end
     end
   end
 
@@ -268,14 +280,18 @@ module jsd_dma_hpack
       active_r <= 1'b0;
       state_r  <= S_RUN;
       count_r  <= '0;
+      rd_ptr_r <= '0;
+      wr_ptr_r <= '0;
     end else begin
       if (!active_r) begin
         active_r <= i_job_valid;
       end else if (emit_eoj) begin
         active_r <= 1'b0;
       end
-      state_r <= active_r ? state_nxt : S_RUN;
-      count_r <= active_r ? count_nxt : '0;
+      state_r  <= active_r ? state_nxt : S_RUN;
+      count_r  <= active_r ? count_nxt : '0;
+      rd_ptr_r <= active_r ? rd_ptr_nxt : '0;
+      wr_ptr_r <= active_r ? wr_ptr_nxt : '0;
     end
   end
 
@@ -333,6 +349,11 @@ module jsd_dma_hpack
   a_count_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= COUNT_W'(BUF_WORDS));
 
+  a_ring_pointers :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_ptr_r == ring_add(
+      rd_ptr_r, int'(count_r) % BUF_WORDS
+  ));
+
   a_matrix_words :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       active_r && !i_job.bad |-> left_r != '0 && left_r <= mat_words);
@@ -340,6 +361,17 @@ module jsd_dma_hpack
   a_no_data_past_job :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       active_r && state_r == S_EOJ |-> count_r == '0);
+
+  // The dead bits of one cycle are those of i_dead_ahead a cycle before
+  logic [RING_DEPTH-1:0] dead_seen_r;
+
+  always_ff @(posedge i_clk) begin
+    dead_seen_r <= i_dead_ahead;
+  end
+
+  a_job_dead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      active_r |-> job_dead_r == dead_seen_r[i_job.job]);
 `endif
 
 endmodule

@@ -86,6 +86,7 @@ module jsd_dma_wr
 
   logic [     ADDR_W-1:0]      base;
   logic [            3:0]      offset;
+  logic [            3:0]      fill_offset;
   logic [            4:0]      nbytes;
   logic [            5:0]      fill_end;
   logic [ AXI_STRB_W-1:0][7:0] rot;
@@ -97,10 +98,16 @@ module jsd_dma_wr
   logic [ AXI_STRB_W-1:0]      old_strb;
   logic [BEAT_ADDR_W-1:0]      next_beat_addr;
 
+  // The fill end decides the beat push and the burst cut, so it is worked
+  // out from a copy of the fresh flag of its own, apart from the rotation's
+  // loads.
+  (* keep *)logic                        fresh_fill_r;
+
   assign base           = fresh_r ? i_job.o_addr : wptr_r;
   assign offset         = base[3:0];
+  assign fill_offset    = fresh_fill_r ? i_job.o_addr[3:0] : wptr_r[3:0];
   assign nbytes         = chunk.eoj ? 5'd0 : chunk.nbytes;
-  assign fill_end       = 6'(offset) + 6'(nbytes);
+  assign fill_end       = 6'(fill_offset) + 6'(nbytes);
   assign old_data       = fresh_r ? '0 : cur_data_r;
   assign old_strb       = fresh_r ? '0 : cur_strb_r;
 
@@ -174,11 +181,13 @@ module jsd_dma_wr
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      fresh_r  <= 1'b1;
-      bcount_r <= '0;
+      fresh_r      <= 1'b1;
+      fresh_fill_r <= 1'b1;
+      bcount_r     <= '0;
     end else if (chunk_fire) begin
-      fresh_r  <= chunk.eoj;
-      bcount_r <= cut ? '0 : burst_beats;
+      fresh_r      <= chunk.eoj;
+      fresh_fill_r <= chunk.eoj;
+      bcount_r     <= cut ? '0 : burst_beats;
     end
   end
 
@@ -490,6 +499,9 @@ module jsd_dma_wr
 
   a_quiet_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_axi_awvalid && !o_axi_wvalid && !o_axi_bready);
+
+  a_fresh_copies :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fresh_fill_r == fresh_r);
 `endif
 
 endmodule

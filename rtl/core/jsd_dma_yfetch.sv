@@ -45,14 +45,22 @@ module jsd_dma_yfetch
   assign words     = WORDS_W'(i_job.params.nsc) * WORDS_W'(rec_words);
 
   // BURST SIZE
-  logic [PAGE_COUNT_W-1:0] to_page;
-  logic [     BEATS_W-1:0] beats;
-  logic                    cmd_room;
-  logic                    req_fire;
-  logic                    issue_end;
+  // A burst never crosses its page, so it is added to the beat bits of the
+  // page alone, and a carry out of them takes the next page number, which is
+  // kept one ahead.
+  localparam int unsigned PAGE_BEAT_W = PAGE_W - BEAT_OFFSET_W;
+
+  logic [ PAGE_COUNT_W-1:0] to_page;
+  logic [      BEATS_W-1:0] beats;
+  logic [    PAGE_BEAT_W:0] page_beat_sum;  // with the carry out of the page
+  logic [ADDR_W-PAGE_W-1:0] page_next_r;  // page of addr_r plus one
+  logic                     cmd_room;
+  logic                     req_fire;
+  logic                     issue_end;
 
   assign to_page = beats_to_page(addr_r[PAGE_W-1:BEAT_OFFSET_W]);
   assign beats = read_burst_beats(to_page, 32'(left_r));
+  assign page_beat_sum = {1'b0, addr_r[PAGE_W-1:BEAT_OFFSET_W]} + (PAGE_BEAT_W + 1)'(beats);
 
   assign o_req_valid = active_r && !done_r && !stop && left_r != '0 && cmd_room;
   assign o_req_addr = addr_r;
@@ -109,11 +117,16 @@ module jsd_dma_yfetch
 
   always_ff @(posedge i_clk) begin
     if (!active_r) begin
-      left_r <= YBEATS_W'((words + WORDS_W'(3)) >> 2);
-      addr_r <= i_job.y_addr;
+      left_r      <= YBEATS_W'((words + WORDS_W'(3)) >> 2);
+      addr_r      <= i_job.y_addr;
+      page_next_r <= i_job.y_addr[ADDR_W-1:PAGE_W] + 1'b1;
     end else if (req_fire) begin
-      left_r <= left_r - YBEATS_W'(beats);
-      addr_r <= addr_r + ADDR_W'({beats, 4'd0});
+      left_r                         <= left_r - YBEATS_W'(beats);
+      addr_r[PAGE_W-1:BEAT_OFFSET_W] <= page_beat_sum[PAGE_BEAT_W-1:0];
+      if (page_beat_sum[PAGE_BEAT_W]) begin
+        addr_r[ADDR_W-1:PAGE_W] <= page_next_r;
+        page_next_r             <= page_next_r + 1'b1;
+      end
     end
   end
 
@@ -135,6 +148,10 @@ module jsd_dma_yfetch
 
   a_aligned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_req_valid |-> o_req_addr[3:0] == '0);
+
+  a_page_next :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      active_r |-> page_next_r == addr_r[ADDR_W-1:PAGE_W] + 1'b1);
 `endif
 
 endmodule

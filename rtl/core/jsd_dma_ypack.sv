@@ -5,7 +5,7 @@ module jsd_dma_ypack
 (
     input logic                  i_clk,
     input logic                  i_rst_n,
-    input logic [RING_DEPTH-1:0] i_dead,
+    input logic [RING_DEPTH-1:0] i_dead_ahead, // dead bits of the next cycle
 
     // JOB
     input  logic        i_job_valid,
@@ -31,9 +31,16 @@ module jsd_dma_ypack
     output jsd_yrec_t o_yrec
 );
 
-  localparam int unsigned REC_MAX = NR_MAX + 1;
   localparam int unsigned BUF_WORDS = 12;
   localparam int unsigned COUNT_W = $clog2(BUF_WORDS + 1);
+  localparam int unsigned PTR_W = $clog2(BUF_WORDS);
+
+  // Word n places after ptr in the ring buffer
+  function automatic logic [PTR_W-1:0] ring_add(logic [PTR_W-1:0] ptr, int unsigned n);
+    int unsigned place;
+    place = int'(ptr) + n;
+    return PTR_W'(place >= BUF_WORDS ? place - BUF_WORDS : place);
+  endfunction
 
   typedef enum logic [1:0] {
     S_RUN,
@@ -45,20 +52,30 @@ module jsd_dma_ypack
   logic                 active_r;
   state_e               state_r;
   state_e               state_nxt;
-  logic   [ WORD_W-1:0] buf_r        [BUF_WORDS];
+  logic   [ WORD_W-1:0] buf_r                       [BUF_WORDS];
   logic   [COUNT_W-1:0] count_r;
+  logic   [  PTR_W-1:0] rd_ptr_r;  // oldest word
+  logic   [  PTR_W-1:0] wr_ptr_r;  // next free word
   logic   [  NSC_W-1:0] sc_r;
   logic   [REUSE_W-1:0] group_pos_r;
   logic   [BEATS_W-1:0] burst_beat_r;
   logic                 slot_end_r;
   logic                 cmd_end_r;
+  logic                 job_dead_r;
   logic   [        3:0] rec_words;
   logic                 stop;
   logic                 job_last;
   logic                 group_last;
 
+  // The job's dead bit is registered from the bits of the next cycle, so it
+  // is the bit of this cycle. The job does not change while the packer is
+  // active, and it is already the head in the cycle before.
+  always_ff @(posedge i_clk) begin
+    job_dead_r <= i_dead_ahead[i_job.job];
+  end
+
   assign rec_words  = i_job.params.nr + 4'(i_job.params.sigma_per_sc);
-  assign stop       = i_dead[i_job.job] || i_job.bad;
+  assign stop       = job_dead_r || i_job.bad;
   assign job_last   = sc_r == i_job.params.nsc - 1'b1;
   assign group_last = job_last || group_pos_r == i_job.params.reuse - 1'b1;
 
@@ -95,12 +112,12 @@ module jsd_dma_ypack
     if (emit_rec) begin
       for (int a = 0; a < NR_MAX; a++) begin
         if (a < 32'(i_job.params.nr)) begin
-          out_nxt.y[a] = jsd_sample_t'(buf_r[a]);
+          out_nxt.y[a] = jsd_sample_t'(buf_r[ring_add(rd_ptr_r, a)]);
         end
       end
       for (int a = 1; a <= NR_MAX; a++) begin
         if (i_job.params.sigma_per_sc && a == 32'(i_job.params.nr)) begin
-          out_nxt.sigma2inv = buf_r[a][SIGMA_W-1:0];
+          out_nxt.sigma2inv = buf_r[ring_add(rd_ptr_r, a)][SIGMA_W-1:0];
         end
       end
     end
@@ -140,32 +157,30 @@ module jsd_dma_ypack
   assign o_data_ready = data_fire;
 
   // WORD BUFFER
-  logic [ WORD_W-1:0] buf_nxt   [BUF_WORDS];
+  // A ring, written at the write pointer and read at the read pointer, so
+  // that a record leaving does not move the words and only a take reaches
+  // the buffer flops.
   logic [COUNT_W-1:0] count_nxt;
+  logic [  PTR_W-1:0] rd_ptr_nxt;
+  logic [  PTR_W-1:0] wr_ptr_nxt;
 
   always_comb begin
-    for (int i = 0; i < BUF_WORDS; i++) begin
-      buf_nxt[i] = emit_rec ? '0 : buf_r[i];
-      for (int k = 1; k <= REC_MAX; k++) begin
-        if (i + k < BUF_WORDS && emit_rec && k == 32'(rec_words)) begin
-          buf_nxt[i] = buf_r[i+k];
-        end
-      end
-      for (int w = 0; w < WORDS_PER_BEAT; w++) begin
-        if (take && 32'(count_after) + w == i) begin
-          buf_nxt[i] = i_data[WORD_W*w+:WORD_W];
-        end
-      end
-    end
-    count_nxt = count_after + (take ? COUNT_W'(WORDS_PER_BEAT) : '0);
+    count_nxt  = count_after + (take ? COUNT_W'(WORDS_PER_BEAT) : '0);
+    rd_ptr_nxt = rd_ptr_r;
+    if (emit_rec) rd_ptr_nxt = ring_add(rd_ptr_r, int'(rec_words));
+    wr_ptr_nxt = take ? ring_add(wr_ptr_r, WORDS_PER_BEAT) : wr_ptr_r;
     if (state_r != S_RUN) begin
-      count_nxt = '0;
+      count_nxt  = '0;
+      rd_ptr_nxt = '0;
+      wr_ptr_nxt = '0;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    for (int i = 0; i < BUF_WORDS; i++) begin
-      buf_r[i] <= buf_nxt[i];
+    for (int w = 0; w < WORDS_PER_BEAT; w++) begin
+      if (take) begin
+        buf_r[ring_add(wr_ptr_r, w)] <= i_data[WORD_W*w+:WORD_W];
+      end
     end
   end
 
@@ -199,14 +214,18 @@ module jsd_dma_ypack
       active_r <= 1'b0;
       state_r  <= S_RUN;
       count_r  <= '0;
+      rd_ptr_r <= '0;
+      wr_ptr_r <= '0;
     end else begin
       if (!active_r) begin
         active_r <= i_job_valid;
       end else if (emit_eoj) begin
         active_r <= 1'b0;
       end
-      state_r <= active_r ? state_nxt : S_RUN;
-      count_r <= active_r ? count_nxt : '0;
+      state_r  <= active_r ? state_nxt : S_RUN;
+      count_r  <= active_r ? count_nxt : '0;
+      rd_ptr_r <= active_r ? rd_ptr_nxt : '0;
+      wr_ptr_r <= active_r ? wr_ptr_nxt : '0;
     end
   end
 
@@ -264,6 +283,22 @@ module jsd_dma_ypack
   a_no_data_past_job :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       active_r && state_r == S_EOJ |-> count_r == '0);
+
+  a_ring_pointers :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_ptr_r == ring_add(
+      rd_ptr_r, int'(count_r) % BUF_WORDS
+  ));
+
+  // The dead bits of one cycle are those of i_dead_ahead a cycle before
+  logic [RING_DEPTH-1:0] dead_seen_r;
+
+  always_ff @(posedge i_clk) begin
+    dead_seen_r <= i_dead_ahead;
+  end
+
+  a_job_dead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      active_r |-> job_dead_r == dead_seen_r[i_job.job]);
 `endif
 
 endmodule
