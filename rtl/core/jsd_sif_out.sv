@@ -196,11 +196,29 @@ module jsd_sif_out
   assign o_job_pop = eoj_take;
 
   // BYTE BUFFER
+  // The buffer shifts and fills without the dead test, which comes through
+  // the job table's select. A dead job's count is cleared in the same cycle,
+  // so the bytes written then are never sent.
   logic [BUF_BYTES-1:0][7:0] buf_nxt;
+  logic                      buf_emit;
+  logic                      buf_take;
+  logic [  COUNT_W-1:0]      buf_base;
+
+  assign buf_emit = i_job_valid && obeat_ready
+      && (count_r >= COUNT_W'(BEAT_BYTES) || (final_r && count_r != '0));
+  assign buf_take = chunk_ok && chunk_valid && !chunk.eoj && !final_r
+      && buf_base <= COUNT_W'(BEAT_BYTES);
+
+  always_comb begin
+    buf_base = count_r;
+    if (buf_emit) begin
+      buf_base = count_r > COUNT_W'(BEAT_BYTES) ? count_r - COUNT_W'(BEAT_BYTES) : '0;
+    end
+  end
 
   always_comb begin
     for (int p = 0; p < BUF_BYTES; p++) begin
-      if (!emit) begin
+      if (!buf_emit) begin
         buf_nxt[p] = buf_r[p];
       end else if (p + BEAT_BYTES < BUF_BYTES) begin
         buf_nxt[p] = buf_r[p+BEAT_BYTES];
@@ -208,7 +226,7 @@ module jsd_sif_out
         buf_nxt[p] = '0;
       end
       for (int k = 0; k < CHUNK_BYTES; k++) begin
-        if (data_take && 32'(base) + k == p) begin
+        if (buf_take && 32'(buf_base) + k == p) begin
           buf_nxt[p] = chunk.data[k];
         end
       end
@@ -324,6 +342,10 @@ module jsd_sif_out
 
   a_one_tlast :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) obeat_push && obeat.last |-> !closed_r);
+
+  a_buffer_without_dead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !dead |-> buf_emit == emit && buf_take == data_take);
 
   a_retire_item_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(emit && end_push));
