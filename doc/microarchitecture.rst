@@ -1059,3 +1059,34 @@ Timing details
   single product would. Each lane reads its own copy of sigma2inv, kept
   apart in synthesis, so the multiplier selects do not fan out to all 16
   lanes.
+
+The paths that these changes address were measured alone in synthesis
+before and after them (``make synth-units UNIT=jsd_dma``, ``UNIT=jsd_disp``
+with ``VARIANT=mm`` and ``VARIANT=stream``, and ``UNIT=jsd_sif
+VARIANT=stream``). Each figure is the worst slack of the endpoint group in
+the endpoint report, from whatever start:
+
+================================= ======= =========== =================
+endpoint                          build   before (ps) after (ps)
+================================= ======= =========== =================
+``u_ypack.u_out_skid.out_data_r`` mm      +580.2      +910.6
+``u_ypack.buf_r``                 mm      +143.7      +1,483.6
+``u_hpack.buf_r``                 mm      +505.2      +1,424.3
+``u_yfetch.addr_r``               mm      +173.1      +215.7
+``u_adm.bound3_r``                mm      +268.2      +869.6
+``u_adm.bound3_r``                stream  +325.8      +746.5
+``u_out.buf_r`` (``jsd_sif``)     stream  +377.6      +527.8
+================================= ======= =========== =================
+
+Before, the first three started at ``job_rd_r``, the y fetch address at
+itself and the bound at the head's unbounded flag. After, the worst path
+into the y fetch address starts at the ``i_alloc_ready`` input, which the
+SDC gives 40% of the period, and runs through the read channel's grant
+into the address enable. The same start had +412.7 ps there before, so
+that input path lost about 200 ps, and it is not the path from the address
+itself. The egress buffer of ``jsd_sif`` starts at the reset input in both
+runs. The full synthesis (``make synth``) gives the
+same logic less slack, because its wires grow with the area of the whole
+netlist, and it was not run on this RTL. Alone, ``jsd_dma`` grew from
+32,038 to 33,742 cells, and its worst path is now ``i_alloc_ready`` into
+the read channel's burst count (+127.9 ps).
