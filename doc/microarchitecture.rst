@@ -1090,3 +1090,20 @@ same logic less slack, because its wires grow with the area of the whole
 netlist, and it was not run on this RTL. Alone, ``jsd_dma`` grew from
 32,038 to 33,742 cells, and its worst path is now ``i_alloc_ready`` into
 the read channel's burst count (+127.9 ps).
+
+The layouts of the changed units (``make pnr-layout UNIT=jsd_dma`` and
+``UNIT=jsd_disp`` in both builds) route with no violation and pass their
+checks. Slacks are setup and hold in ps, and ``jsd_sif`` was not laid out
+again:
+
+============= ======= ============== ============== ==========
+unit          build   WC             BC             skew (ps)
+============= ======= ============== ============== ==========
+``jsd_dma``   mm      +272.3 / +42.3 +382.5 / +19.8 27.2
+``jsd_disp``  mm      +143.7 / +15.9 +333.1 / +12.7 21.8
+``jsd_disp``  stream  +70.3 / +16.5  +297.6 / +15.9 17.7
+============= ======= ============== ============== ==========
+
+The worst setup path of each layout runs from an input port (``i_rst_n``
+into ``jsd_dma``, ``i_killed`` into the R request of ``jsd_disp``), none of
+them through the logic changed here.
