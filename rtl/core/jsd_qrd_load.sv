@@ -390,22 +390,132 @@ module jsd_qrd_load
 
   always_ff @(posedge i_clk) begin
     logic signed [TRUNC_W-1:0] trunc;
-    logic [SUM4_W-1:0] sum;
     for (int i = 0; i < NR_MAX; i++) begin
       trunc = TRUNC_W'(pipe_r[0].data[i].re >>> NORM_SHIFT);
       square_r[2*i] <= SQUARE_W'(trunc) * SQUARE_W'(trunc);
       trunc = TRUNC_W'(pipe_r[0].data[i].im >>> NORM_SHIFT);
       square_r[2*i+1] <= SQUARE_W'(trunc) * SQUARE_W'(trunc);
     end
-    for (int g = 0; g < 4; g++) begin
-      sum = '0;
-      for (int m = 0; m < 4; m++) begin
-        sum = sum + SUM4_W'(square_r[4*g+m]);
+  end
+
+  // SUMS OF FOUR
+  // Each sum of four terms is written out as two levels of full adders and
+  // a carry-select add of 8-bit blocks. Written as operators, synthesis
+  // built it with a ripple carry over the whole width, which missed the
+  // clock in the full build.
+  localparam int GROUPS = 4;  // partial sums, and squares in each
+  localparam int SUMS = GROUPS + 1;  // the partial sums and the norm
+  localparam int BLOCK_W = 8;
+
+  typedef logic [SUM4_W-1:0] sum4_t;
+  typedef sum4_t [1:0] pair_t;  // sum and carry
+
+  function automatic pair_t full_add(sum4_t x, sum4_t y, sum4_t z);
+    pair_t out;
+    out[0] = x ^ y ^ z;
+    out[1] = ((x & y) | (x & z) | (y & z)) << 1;
+    return out;
+  endfunction
+
+  function automatic pair_t reduce4(sum4_t [GROUPS-1:0] terms);
+    pair_t first;
+    first = full_add(terms[0], terms[1], terms[2]);
+    return full_add(first[0], first[1], terms[3]);
+  endfunction
+
+  pair_t [  SUMS-1:0] operands;
+  sum4_t [GROUPS-1:0] partial_sum;
+  logic  [NORM_W-1:0] norm_sum;
+  logic               unused_norm_top;
+
+  always_comb begin
+    sum4_t [GROUPS-1:0] terms;
+    for (int g = 0; g < GROUPS; g++) begin
+      for (int m = 0; m < GROUPS; m++) begin
+        terms[m] = SUM4_W'(square_r[GROUPS*g+m]);
       end
-      partial_r[g] <= sum;
+      operands[g] = reduce4(terms);
     end
-    norm_r <= NORM_W'(partial_r[0]) + NORM_W'(partial_r[1]) + NORM_W'(partial_r[2])
-        + NORM_W'(partial_r[3]);
+    operands[GROUPS] = reduce4(partial_r);
+  end
+
+  assign unused_norm_top = ^{operands[GROUPS][1][SUM4_W-1:NORM_W],
+                             operands[GROUPS][0][SUM4_W-1:NORM_W]};
+
+  // Every block above the lowest is formed for both carries in and chosen
+  // by the carry out of the block below. Both results and both carries of
+  // a block are kept, because synthesis otherwise folds the choice back
+  // into one carry chain wherever its own estimate leaves time.
+  for (genvar s = 0; s < SUMS; s++) begin : g_sum
+    localparam int SUM_W = s < GROUPS ? SUM4_W : NORM_W;
+    localparam int BLOCKS = (SUM_W + BLOCK_W - 1) / BLOCK_W;
+
+    logic [BLOCKS-1:0] carry;  // into each block
+    logic [ SUM_W-1:0] sum;
+
+    assign carry[0] = 1'b0;
+
+    for (genvar k = 0; k < BLOCKS; k++) begin : g_block
+      localparam int LOW = k * BLOCK_W;
+      localparam int WIDTH = SUM_W - LOW < BLOCK_W ? SUM_W - LOW : BLOCK_W;
+      localparam int CARRIES = k == 0 ? 1 : 2;  // the lowest block has one carry in
+
+      (* keep *)logic [CARRIES-1:0][WIDTH-1:0] part;  // by carry in
+      logic [CARRIES-1:0][WIDTH-1:0] chain;  // carry into each bit
+
+      always_comb begin
+        logic [WIDTH-1:0] x;
+        logic [WIDTH-1:0] y;
+        x = operands[s][0][LOW+:WIDTH];
+        y = operands[s][1][LOW+:WIDTH];
+        for (int c = 0; c < CARRIES; c++) begin
+          chain[c][0] = k == 0 ? carry[0] : c != 0;
+          for (int i = 0; i < WIDTH; i++) begin
+            part[c][i] = x[i] ^ y[i] ^ chain[c][i];
+            if (i < WIDTH - 1) begin
+              chain[c][i+1] = (x[i] & y[i]) | ((x[i] | y[i]) & chain[c][i]);
+            end
+          end
+        end
+      end
+
+      if (k == 0) begin : g_low
+        assign sum[LOW+:WIDTH] = part[0];
+      end else begin : g_upper
+        assign sum[LOW+:WIDTH] = carry[k] ? part[1] : part[0];
+      end
+
+      if (k < BLOCKS - 1) begin : g_carry
+        (* keep *) logic [CARRIES-1:0] carry_out;  // by carry in
+
+        always_comb begin
+          logic x;
+          logic y;
+          x = operands[s][0][LOW+WIDTH-1];
+          y = operands[s][1][LOW+WIDTH-1];
+          for (int c = 0; c < CARRIES; c++) begin
+            carry_out[c] = (x & y) | ((x | y) & chain[c][WIDTH-1]);
+          end
+        end
+
+        if (k == 0) begin : g_low_carry
+          assign carry[k+1] = carry_out[0];
+        end else begin : g_upper_carry
+          assign carry[k+1] = carry[k] ? carry_out[1] : carry_out[0];
+        end
+      end
+    end
+
+    if (s < GROUPS) begin : g_partial
+      assign partial_sum[s] = sum;
+    end else begin : g_norm
+      assign norm_sum = sum;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    partial_r <= partial_sum;
+    norm_r    <= norm_sum;
   end
 
   // PIVOT OF STEP 0

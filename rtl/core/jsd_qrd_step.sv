@@ -476,10 +476,100 @@ module jsd_qrd_step
   assign o_recip_second = recip_key[TAG_W];
   assign o_recip_tag    = recip_key[TAG_W-1:0];
 
-  // SQUARE SUM
+  // SQUARE SUM AND DOWNDATE
+  // norm - re^2 - im^2 is formed as norm + ~re^2 + ~im^2 + 2 in one level of
+  // full adders and a carry-select add of 8-bit blocks. Written as
+  // operators, the two adds became ripple carry chains with little margin
+  // in the full build.
+  localparam int DOWN_W = NORM_W + 2;
+  localparam int BLOCK_W = 8;
+  localparam int BLOCKS = (DOWN_W + BLOCK_W - 1) / BLOCK_W;
+
+  typedef logic [DOWN_W-1:0] down_t;
+  typedef down_t [1:0] pair_t;  // sum and carry
+
+  // The one of the carry row and the carry into the lowest block make the
+  // +2.
+  function automatic pair_t downdate_terms(logic [NORM_W-1:0] norm, logic [NORM_W-1:0] square_re,
+                                           logic [NORM_W-1:0] square_im);
+    down_t x;
+    down_t y;
+    down_t z;
+    pair_t out;
+    x = DOWN_W'(norm);
+    y = ~DOWN_W'(square_re);
+    z = ~DOWN_W'(square_im);
+    out[0] = x ^ y ^ z;
+    out[1] = ((x & y) | (x & z) | (y & z)) << 1;
+    out[1][0] = 1'b1;
+    return out;
+  endfunction
+
+  pair_t              operands;
+  logic  [BLOCKS-1:0] carry;  // into each block
+  down_t              downdate;
+
+  assign operands = downdate_terms(peel_side_r.norm, peel_sq_re_r, peel_sq_im_r);
+  assign carry[0] = 1'b1;
+
+  // Every block above the lowest is formed for both carries in and chosen
+  // by the carry out of the block below. Both results and both carries of
+  // a block are kept, because synthesis otherwise folds the choice back
+  // into one carry chain wherever its own estimate leaves time.
+  for (genvar k = 0; k < BLOCKS; k++) begin : g_block
+    localparam int LOW = k * BLOCK_W;
+    localparam int WIDTH = DOWN_W - LOW < BLOCK_W ? DOWN_W - LOW : BLOCK_W;
+    localparam int CARRIES = k == 0 ? 1 : 2;  // the lowest block has one carry in
+
+    (* keep *)logic [CARRIES-1:0][WIDTH-1:0] part;  // by carry in
+    logic [CARRIES-1:0][WIDTH-1:0] chain;  // carry into each bit
+
+    always_comb begin
+      logic [WIDTH-1:0] x;
+      logic [WIDTH-1:0] y;
+      x = operands[0][LOW+:WIDTH];
+      y = operands[1][LOW+:WIDTH];
+      for (int c = 0; c < CARRIES; c++) begin
+        chain[c][0] = k == 0 ? carry[0] : c != 0;
+        for (int i = 0; i < WIDTH; i++) begin
+          part[c][i] = x[i] ^ y[i] ^ chain[c][i];
+          if (i < WIDTH - 1) begin
+            chain[c][i+1] = (x[i] & y[i]) | ((x[i] | y[i]) & chain[c][i]);
+          end
+        end
+      end
+    end
+
+    if (k == 0) begin : g_low
+      assign downdate[LOW+:WIDTH] = part[0];
+    end else begin : g_upper
+      assign downdate[LOW+:WIDTH] = carry[k] ? part[1] : part[0];
+    end
+
+    if (k < BLOCKS - 1) begin : g_carry
+      (* keep *) logic [CARRIES-1:0] carry_out;  // by carry in
+
+      always_comb begin
+        logic x;
+        logic y;
+        x = operands[0][LOW+WIDTH-1];
+        y = operands[1][LOW+WIDTH-1];
+        for (int c = 0; c < CARRIES; c++) begin
+          carry_out[c] = (x & y) | ((x | y) & chain[c][WIDTH-1]);
+        end
+      end
+
+      if (k == 0) begin : g_low_carry
+        assign carry[k+1] = carry_out[0];
+      end else begin : g_upper_carry
+        assign carry[k+1] = carry[k] ? carry_out[1] : carry_out[0];
+      end
+    end
+  end
+
   logic                          sum_valid_r;
   jsd_qrd_side_t                 sum_side_r;
-  logic          [     NORM_W:0] sum_sq_r;
+  logic signed   [   DOWN_W-1:0] downdate_r;
   jsd_qrd_cval_t [REST_ROWS-1:0] sum_rest_r;
 
   always_ff @(posedge i_clk) begin
@@ -492,17 +582,14 @@ module jsd_qrd_step
 
   always_ff @(posedge i_clk) begin
     sum_side_r <= peel_side_r;
-    sum_sq_r   <= (NORM_W + 1)'(peel_sq_re_r) + (NORM_W + 1)'(peel_sq_im_r);
+    downdate_r <= downdate;
     sum_rest_r <= peel_rest_r;
   end
 
-  // DOWNDATE
-  logic signed   [   NORM_W+1:0] downdate;
+  // CLAMP AT ZERO
   logic                          down_valid_r;
   jsd_qrd_side_t                 down_side_r;
   jsd_qrd_cval_t [REST_ROWS-1:0] down_rest_r;
-
-  assign downdate = $signed({2'b00, sum_side_r.norm}) - $signed({1'b0, sum_sq_r});
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -517,7 +604,7 @@ module jsd_qrd_step
 
   always_ff @(posedge i_clk) begin
     down_side_r      <= sum_side_r;
-    down_side_r.norm <= downdate < 0 ? '0 : NORM_W'(downdate);
+    down_side_r.norm <= downdate_r < 0 ? '0 : NORM_W'(downdate_r);
     down_rest_r      <= sum_rest_r;
   end
 
