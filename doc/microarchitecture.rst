@@ -807,6 +807,54 @@ search end, is stricter than needed. At the utilization point 48
 unreleased vectors would add 64 cycles to a search end of
 4 x budget + 32 and block grants in steady state.
 
+Bound step
+~~~~~~~~~~
+
+``jsd_disp_adm`` forms every case of the next bound from flops, and the
+grant, the allocation of an entry without a search (a killed entry or an
+end marker) and the test for entries ahead only choose among them. B is
+the bound, S the head's search end, O its output time and A the charge of
+the allocated entry in the bound. Every charge is 3 or more, so only the
+idle case needs the floor at zero.
+
+======================== ==================================================
+case                     next bound (thirds of a cycle)
+======================== ==================================================
+grant                    ``alone3`` if S is above B, else B + ``step3``
+grant, nothing ahead     ``alone3``
+entry without a search   B + A - 3
+the same, nothing ahead  A - 3
+no event                 B - 3, or 0 if B is 3 or less
+no event, nothing ahead  0
+======================== ==================================================
+
+The head's values are prepared when its record moves to the head
+(``prep_of``):
+
+=============== ==================================== ======================
+field           value                                used by
+=============== ==================================== ======================
+``step3``       O - 3                                grant
+``alone3``      S + O - 3 (O - 3 when unbounded)     grant
+``room3``       deadline - O                         check: B <= ``room3``
+``deadline3``   3 (4 x budget + 64)                  backlog check
+``search3``     3 (4 x budget + 41), 0 if unbounded  grant: S above B
+=============== ==================================== ======================
+
+The deadline is at least 192 thirds and O at most 127, so ``room3`` never
+goes below zero, and the check needs no add. The two sums with B are
+carry-select adds of 4-bit blocks written out in the RTL. Before, the full
+synthesis of the stream build timed a path from the head's unbounded flag
+through the compare and the add of the grant case into ``bound3_r`` at
+-124.1 ps (``make synth VARIANT=stream``), so the late grant had been put
+in front of the arithmetic. A sum that carries out saturates at
+``TIME3_MAX``, which the bound never comes near (about 20,700 thirds with
+65 items ahead, each charged at most 127). ``a_bound_no_carry`` checks this
+in simulation. The check reads its own copy of the head's unbounded flag
+(``head_unbounded_r``), kept apart in synthesis from the copy that the
+grant writes into the entry table (``i_grant_unbounded``) and that the load
+beat carries.
+
 Grant order
 -----------
 
@@ -953,11 +1001,44 @@ Timing details
   the same transfers.
 * ``jsd_disp`` keeps the release time and kind of the entry it is
   allocating in flops beside the request, so the admission bound no longer
-  reads through the wait queue. ``jsd_disp_adm`` works the next bound out
-  for every value of the grant, of the allocation of a killed entry and of
-  the test for entries ahead, and picks one at the end. The set of eligible
-  contexts is registered, worked out a cycle ahead from the next requests
-  and mask.
+  reads through the wait queue. The set of eligible contexts is registered,
+  worked out a cycle ahead from the next requests and mask.
+* ``jsd_disp_adm`` works the next bound out for every value of the grant,
+  of the allocation of an entry without a search and of the test for
+  entries ahead, and picks one at the end (section Bound step).
+* ``jsd_dma`` keeps the head entry of its job table for each of its five
+  parts in flops (``job_head_r``), so that no part reads its job through
+  the table's select on its own pointer. When a part pops its job, its head
+  is loaded with the next entry, and a launch into the entry that becomes
+  the head is loaded directly. The head equals the table entry at the
+  part's pointer whenever that entry is valid (``a_head_matches``), so no
+  latency changes.
+* The H and y packers of ``jsd_dma`` register the dead bit of their own job
+  (``job_dead_r``) from the dead bits of the next cycle, which ``jsd_dma``
+  forms from the killed input, the new errors and the retirements. The
+  flop equals the job's dead bit in the same cycle (``a_job_dead``), so a
+  kill stops a packer in the same cycle as before.
+* The H and y packers keep their word buffers as rings with a read and a
+  write pointer. A beat that is taken is written at the write pointer
+  whatever leaves in the same cycle, and a beat or record that leaves is
+  read at the read pointer, so only the take reaches the buffer flops, as a
+  write enable per word. Before, the words were shifted down by what left,
+  and the emit decision and the fill position worked out from it reached
+  every buffer word (``u_hpack.buf_r`` at +110.9 ps and ``u_ypack.buf_r`` at
+  +9.9 ps in the full mm run, ``make synth``, on the RTL before this change).
+* The write engine of ``jsd_dma`` works the fill end of a chunk, which
+  decides the beat push and the burst cut, from its own copy of the flag
+  for the start of the job's region (``fresh_fill_r``), kept apart in
+  synthesis. The other copy selects the byte rotation, the old beat and the
+  beat address, about 200 loads.
+* ``jsd_sif_out`` shifts and fills its byte buffer without the kill test,
+  which came through the job table's select in ``jsd_sif`` into every
+  buffer byte. The count of a dead job is cleared in the cycle the kill is
+  seen, so the bytes written then are never sent.
+* The y fetcher adds a burst only to the beat bits of the address inside
+  its 4 KB page. The page number comes from a copy kept one ahead
+  (``page_next_r``), chosen by the carry out of the page. No burst crosses
+  a page, so a carry out means that the burst ends it.
 * ``jsd_qhy_mac`` registers each lane's y twice, and each copy feeds two of
   the four real products, so the multiplier selects of one sample are not
   shared. Each product is split at the middle of y, so a stage holds an
@@ -978,3 +1059,51 @@ Timing details
   single product would. Each lane reads its own copy of sigma2inv, kept
   apart in synthesis, so the multiplier selects do not fan out to all 16
   lanes.
+
+The paths that these changes address were measured alone in synthesis
+before and after them (``make synth-units UNIT=jsd_dma``, ``UNIT=jsd_disp``
+with ``VARIANT=mm`` and ``VARIANT=stream``, and ``UNIT=jsd_sif
+VARIANT=stream``). Each figure is the worst slack of the endpoint group in
+the endpoint report, from whatever start:
+
+================================= ======= =========== =================
+endpoint                          build   before (ps) after (ps)
+================================= ======= =========== =================
+``u_ypack.u_out_skid.out_data_r`` mm      +580.2      +910.6
+``u_ypack.buf_r``                 mm      +143.7      +1,483.6
+``u_hpack.buf_r``                 mm      +505.2      +1,424.3
+``u_yfetch.addr_r``               mm      +173.1      +215.7
+``u_adm.bound3_r``                mm      +268.2      +869.6
+``u_adm.bound3_r``                stream  +325.8      +746.5
+``u_out.buf_r`` (``jsd_sif``)     stream  +377.6      +527.8
+================================= ======= =========== =================
+
+Before, the first three started at ``job_rd_r``, the y fetch address at
+itself and the bound at the head's unbounded flag. After, the worst path
+into the y fetch address starts at the ``i_alloc_ready`` input, which the
+SDC gives 40% of the period, and runs through the read channel's grant
+into the address enable. The same start had +412.7 ps there before, so
+that input path lost about 200 ps, and it is not the path from the address
+itself. The egress buffer of ``jsd_sif`` starts at the reset input in both
+runs. The full synthesis (``make synth``) gives the
+same logic less slack, because its wires grow with the area of the whole
+netlist, and it was not run on this RTL. Alone, ``jsd_dma`` grew from
+32,038 to 33,742 cells, and its worst path is now ``i_alloc_ready`` into
+the read channel's burst count (+127.9 ps).
+
+The layouts of the changed units (``make pnr-layout UNIT=jsd_dma`` and
+``UNIT=jsd_disp`` in both builds) route with no violation and pass their
+checks. Slacks are setup and hold in ps, and ``jsd_sif`` was not laid out
+again:
+
+============= ======= ============== ============== ==========
+unit          build   WC             BC             skew (ps)
+============= ======= ============== ============== ==========
+``jsd_dma``   mm      +272.3 / +42.3 +382.5 / +19.8 27.2
+``jsd_disp``  mm      +143.7 / +15.9 +333.1 / +12.7 21.8
+``jsd_disp``  stream  +70.3 / +16.5  +297.6 / +15.9 17.7
+============= ======= ============== ============== ==========
+
+The worst setup path of each layout runs from an input port (``i_rst_n``
+into ``jsd_dma``, ``i_killed`` into the R request of ``jsd_disp``), none of
+them through the logic changed here.
