@@ -885,6 +885,11 @@ Data mover, mm build
      - ``bus_err_job_r``, ``retire_job_r``
      - ``bus_err_valid_r``, ``retire_valid_r``
      - guarded
+   * - ``jsd_dma``
+     - ``job_head_r``
+     - ``job_wr_r``, ``job_rd_r`` (``job_valid``), written at the launch
+       that fills an empty queue or at the pop
+     - guarded
    * - ``jsd_dma_hfetch``
      - ``sc_start_r``, ``alloc_words_r``, ``alloc_beats_r``, ``issued_r``,
        ``addr_r``
@@ -895,12 +900,18 @@ Data mover, mm build
      - ``size_ok_r``, ``size_exact_r``
      - guarded
    * - ``jsd_dma_yfetch``
-     - ``left_r``, ``addr_r``
-     - ``active_r``
+     - ``left_r``, ``addr_r``, ``page_next_r``
+     - ``active_r`` (loaded while it is low)
      - guarded
    * - ``jsd_dma_hpack``, ``jsd_dma_ypack``
      - ``buf_r``
-     - ``count_r``
+     - ``count_r`` and ``rd_ptr_r`` (the words from the read pointer up to
+       the count)
+     - guarded
+   * - ``jsd_dma_hpack``, ``jsd_dma_ypack``
+     - ``job_dead_r``
+     - ``active_r``, since it is loaded in every cycle and ``active_r``
+       rises one cycle after the job's valid
      - guarded
    * - ``jsd_dma_hpack``, ``jsd_dma_ypack``
      - ``left_r``, ``sc_r``, ``group_pos_r``, ``burst_beat_r``,
@@ -976,7 +987,8 @@ Data mover, stream build
      - guarded
    * - ``jsd_sif_out``
      - ``buf_r``; ``tail_r``, ``stage_r``; ``retire_job_r``
-     - ``count_r``; ``tail_valid_r``, ``stage_valid_r``; ``retire_valid_r``
+     - ``count_r``, which a dead job clears in the cycle that its bytes
+       are written; ``tail_valid_r``, ``stage_valid_r``; ``retire_valid_r``
      - guarded
 
 Channel store and QR
@@ -1102,7 +1114,8 @@ Q^H y and dispatch
      - ``alloc_valid_r``, ``wait_alloc_done_r``
      - guarded
    * - ``jsd_disp``
-     - ``head_vrec_r``, ``head_r_r``, ``head_prep_r``, ``head_tag_r``
+     - ``head_vrec_r``, ``head_unbounded_r``, ``head_r_r``, ``head_prep_r``,
+       ``head_tag_r``
      - ``head_valid_r``
      - guarded
    * - ``jsd_disp``

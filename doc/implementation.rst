@@ -47,6 +47,16 @@ the slack of the synthesis estimate, which is close to zero in most runs,
 because the synthesis spends time to spare on area. Neither is the layout's
 figure, and section "Synthesis and layout timing" compares the three.
 
+The synthesis builds the paths between registers for a clock 10% faster
+than the SDC's (``SYNTH_DERATE`` in the tools' make include, 0.10). Its
+estimate leaves little slack on any path, and the report of the full build
+gives every net more wire than the estimate does, so without that margin
+the full mm build missed by 175.4 ps in the report and the stream build by
+151.3 ps, both on paths that met in the estimate. The derate changes only
+what the netlist is built for. The report, the slack that ``make synth``
+and ``make synth-units`` check and every layout still time at the 2,778 ps
+of the SDC, with the same uncertainty and port delays.
+
 Layout
 ------
 

@@ -1063,8 +1063,10 @@ Timing details
 The paths that these changes address were measured alone in synthesis
 before and after them (``make synth-units UNIT=jsd_dma``, ``UNIT=jsd_disp``
 with ``VARIANT=mm`` and ``VARIANT=stream``, and ``UNIT=jsd_sif
-VARIANT=stream``). Each figure is the worst slack of the endpoint group in
-the endpoint report, from whatever start:
+VARIANT=stream``), with the synthesis built for the clock of the SDC, before
+it took the derate of "Jungfrau-SD implementation", section Synthesis. Each
+figure is the worst slack of the endpoint group in the endpoint report, from
+whatever start:
 
 ================================= ======= =========== =================
 endpoint                          build   before (ps) after (ps)
@@ -1089,7 +1091,11 @@ runs. The full synthesis (``make synth``) gives the
 same logic less slack, because its wires grow with the area of the whole
 netlist, and it was not run on this RTL. Alone, ``jsd_dma`` grew from
 32,038 to 33,742 cells, and its worst path is now ``i_alloc_ready`` into
-the read channel's burst count (+127.9 ps).
+the read channel's burst count (+127.9 ps). Run again with the derate on
+the same RTL, the unit syntheses give +627.6 ps into the y packer's output
+slice, +674.6 ps into the stream build's bound and +165.5 ps into the y
+fetch address, which is then the worst path of ``jsd_dma`` (33,857 cells),
+again from ``i_alloc_ready``.
 
 The layouts of the changed units (``make pnr-layout UNIT=jsd_dma`` and
 ``UNIT=jsd_disp`` in both builds) route with no violation and pass their
