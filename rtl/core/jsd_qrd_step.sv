@@ -488,8 +488,7 @@ module jsd_qrd_step
   typedef logic [DOWN_W-1:0] down_t;
   typedef down_t [1:0] pair_t;  // sum and carry
 
-  // The one of the carry row and the carry into the lowest block make the
-  // +2.
+  // Bit 0 of the carry row and the carry into the lowest block add the 2.
   function automatic pair_t downdate_terms(logic [NORM_W-1:0] norm, logic [NORM_W-1:0] square_re,
                                            logic [NORM_W-1:0] square_im);
     down_t x;
