@@ -275,7 +275,7 @@ module jsd_eng
   logic [        1:0][COST_W-1:0] s4_cost_r;
   logic [        1:0][COST_W-1:0] s4_probe_cost_r;
   logic [STACK_W-1:0]             s3_child_psum;
-  logic [        1:0][WIDE_W-1:0] s3_child_u_r;
+  logic [        1:0][WIDE_W-1:0] s3_child_u;
 
   jsd_eng_calc u_calc (
       .i_clk            (i_clk),
@@ -298,7 +298,7 @@ module jsd_eng
       .o_s3_child_psum  (s3_child_psum),
       .o_s4_cost        (s4_cost_r),
       .o_s4_probe_cost  (s4_probe_cost_r),
-      .o_s3_child_u     (s3_child_u_r)
+      .o_s3_child_u     (s3_child_u)
   );
 
   // S3: COSTS, SLICE ESTIMATE AND STACK WRITE
@@ -352,7 +352,7 @@ module jsd_eng
       .i_rst_n    (i_rst_n),
       .i_s2_recip (recip_r[s2_ctx_r][s2_child_r]),
       .i_s3_valid ((s3_visit_r && s3_level_r != '0) || s3_root_r),
-      .i_s3_u     (s3_child_u_r),
+      .i_s3_u     (s3_child_u),
       .i_s3_diag  (s3_child_diag_r),
       .i_s3_code  (s3_child_code_r),
       .o_s1_p0    (slice_p0),

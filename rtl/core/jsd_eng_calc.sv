@@ -36,7 +36,7 @@ module jsd_eng_calc
     // S4
     output logic [1:0][COST_W-1:0] o_s4_cost,
     output logic [1:0][COST_W-1:0] o_s4_probe_cost,
-    output logic [1:0][WIDE_W-1:0] o_s3_child_u  // child b + c (L-1), [1] real
+    output logic [1:0][WIDE_W-1:0] o_s3_child_u  // child b + c (L-1), [1] real, from S3 registers
 );
 
   localparam int unsigned Q_W = 15;
@@ -130,10 +130,9 @@ module jsd_eng_calc
     return full_add(e[0], e[1], e[2]);
   endfunction
 
-  // The child u is written out as a carry-save tree and a carry-select add
-  // of 8-bit blocks. Written as one sum of operators, synthesis built it
-  // with a ripple carry chain over 30 bits, which timed within 12 ps of the
-  // clock alone and missed by up to 147 ps in the full build.
+  // The child u is written out as a carry-save tree, registered as a sum
+  // and a carry, and a carry-select add of 8-bit blocks in S3. With the add
+  // in S2 its path from the R RAM read missed in the full build.
   localparam int unsigned BLOCK_W = 8;
   localparam int unsigned BLOCKS = WIDE_W / BLOCK_W;
 
@@ -425,7 +424,7 @@ module jsd_eng_calc
   logic       [       1:0]             s2_neg;  // e below 0
   residuals_t [       1:0]             s2_probe;
   pair_t      [NT_MAX-1:0][       1:0] s2_child_pair;  // P - R x in carry-save form
-  logic       [       1:0][WIDE_W-1:0] s2_child_u;
+  pair_t      [       1:0]             s2_child_u;  // in carry-save form
 
   always_comb begin
     digits_t flip;  // negated level values
@@ -574,7 +573,7 @@ module jsd_eng_calc
         product_terms(r_child.im, u_neg[d][0], u_neg3[d][0], u_three[d][0]),
         product_terms(r_child.re, u_neg[d][1], u_neg3[d][1], u_three[d][1])
       };
-      s2_child_u[d] = select_add(reduce_u(u_ops));
+      s2_child_u[d] = reduce_u(u_ops);
     end
   end
 
@@ -587,7 +586,7 @@ module jsd_eng_calc
   logic                                 s3_valid_r;
   logic                                 s3_root_r;
   logic       [LEVEL_W-1:0]             s3_child_r;
-  logic       [        1:0][WIDE_W-1:0] s3_child_u_r;
+  pair_t      [        1:0]             s3_child_u_r;
 
   always_ff @(posedge i_clk) begin
     s3_plus_r       <= s2_plus;
@@ -600,7 +599,12 @@ module jsd_eng_calc
     s3_child_u_r    <= s2_child_u;
   end
 
-  assign o_s3_child_u = s3_child_u_r;
+  // S3: CHILD U
+  always_comb begin
+    for (int unsigned d = 0; d < 2; d++) begin
+      o_s3_child_u[d] = select_add(s3_child_u_r[d]);
+    end
+  end
 
   logic [NT_MAX-1:0][1:0] s3_fits;  // the exact difference fits a partial sum
 

@@ -12,10 +12,10 @@ module jsd_eng_slice
     input jsd_recip_t i_s2_recip,
 
     // S3
-    input logic                         i_s3_valid,  // a level is entered in this turn's S4
-    input logic [      1:0][WIDE_W-1:0] i_s3_u,      // b + c (L-1) of the child, [1] in-phase
-    input logic [  R_W-1:0]             i_s3_diag,
-    input logic [QAM_W-1:0]             i_s3_code,
+    input logic i_s3_valid,  // a level is entered in this turn's S4
+    input logic [1:0][WIDE_W-1:0] i_s3_u,  // b + c (L-1) of the child, [1] in-phase, added in S3
+    input logic [R_W-1:0] i_s3_diag,
+    input logic [QAM_W-1:0] i_s3_code,
 
     // S1 OF THE NEXT TURN
     output logic [1:0][   PAM_W-1:0]            o_s1_p0,
@@ -88,6 +88,76 @@ module jsd_eng_slice
     return !(sum[0][CMP_W-1] ^ sum[1][CMP_W-1] ^ (low ? high1 : high0));
   endfunction
 
+  // The estimate product is written out as one row u m_j 2^j per mantissa
+  // bit, a carry-save tree of four levels and a carry-select add of 8-bit
+  // blocks. u reaches S3 through its own add, and written as operators the
+  // product ended in one ripple chain behind it.
+  typedef logic [PROD_W-1:0] prod_t;
+  typedef prod_t [1:0] prod_sum_t;  // sum and carry
+  localparam int unsigned BLOCK_W = 8;
+  localparam int unsigned BLOCKS = (PROD_W + BLOCK_W - 1) / BLOCK_W;
+
+  function automatic prod_sum_t product_full_add(prod_t x, prod_t y, prod_t z);
+    prod_sum_t out;
+    out[0] = x ^ y ^ z;
+    out[1] = ((x & y) | (x & z) | (y & z)) << 1;
+    return out;
+  endfunction
+
+  // Rows of the low METRIC_W bits of u, each part with its own mantissa copy
+  function automatic prod_t [MANT_W-1:0] product_rows(logic [METRIC_W-1:0] u,
+                                                      logic [SLICES-1:0][MANT_W-1:0] mant);
+    prod_t [MANT_W-1:0] rows;
+    for (int unsigned j = 0; j < MANT_W; j++) begin
+      rows[j] = '0;
+      for (int unsigned i = 0; i < METRIC_W; i++) begin
+        rows[j][i] = u[i] & mant[i/SLICE_W][j];
+      end
+      rows[j] = rows[j] << j;
+    end
+    return rows;
+  endfunction
+
+  // Nine rows to two in four levels: 9, 6, 4, 3 and 2
+  function automatic prod_sum_t product_reduce(prod_t [MANT_W-1:0] rows);
+    prod_sum_t [2:0] a;
+    prod_sum_t [1:0] b;
+    prod_sum_t       c;
+    for (int unsigned k = 0; k < 3; k++) begin
+      a[k] = product_full_add(rows[3*k], rows[3*k+1], rows[3*k+2]);
+    end
+    b[0] = product_full_add(a[0][0], a[0][1], a[1][0]);
+    b[1] = product_full_add(a[1][1], a[2][0], a[2][1]);
+    c = product_full_add(b[0][0], b[0][1], b[1][0]);
+    return product_full_add(c[0], c[1], b[1][1]);
+  endfunction
+
+  // Sum and carry added in blocks, each block above the lowest formed for
+  // both carries in and chosen by the carry out of the block below.
+  function automatic prod_t product_select_add(prod_sum_t sum);
+    prod_t                    out;
+    logic                     carry;
+    logic  [1:0]              chain;  // [1] for a carry in
+    logic  [1:0][BLOCK_W-1:0] bits;
+    carry = 1'b0;
+    for (int unsigned k = 0; k < BLOCKS; k++) begin
+      chain = 2'b10;
+      bits  = '0;
+      for (int unsigned i = 0; i < BLOCK_W && k * BLOCK_W + i < PROD_W; i++) begin
+        for (int unsigned c = 0; c < 2; c++) begin
+          bits[c][i] = sum[0][k*BLOCK_W+i] ^ sum[1][k*BLOCK_W+i] ^ chain[c];
+          chain[c] = (sum[0][k*BLOCK_W+i] & sum[1][k*BLOCK_W+i])
+                   | ((sum[0][k*BLOCK_W+i] | sum[1][k*BLOCK_W+i]) & chain[c]);
+        end
+      end
+      for (int unsigned i = 0; i < BLOCK_W && k * BLOCK_W + i < PROD_W; i++) begin
+        out[k*BLOCK_W+i] = carry ? bits[1][i] : bits[0][i];
+      end
+      carry = carry ? chain[1] : chain[0];
+    end
+    return out;
+  endfunction
+
   // S3 MANTISSA COPIES
 
   // Each part of u in each dimension multiplies its own copy of the
@@ -114,6 +184,7 @@ module jsd_eng_slice
   // relative error below 2^-8 + 2^-12 and p at most 64 on the grid, the
   // estimate is off by less than 0.27 before rounding, so within one level
   // of the slice.
+  prod_t [              1:0]             s3_prod;
   logic  [              1:0][PROD_W-1:0] s4_prod_r;
   wide_t [              1:0]             s4_u_r;
   logic  [          R_W-1:0]             s4_diag_r;
@@ -130,12 +201,17 @@ module jsd_eng_slice
     end
   end
 
+  always_comb begin
+    for (int unsigned d = 0; d < 2; d++) begin
+      s3_prod[d] =
+          product_select_add(product_reduce(product_rows(i_s3_u[d][METRIC_W-1:0], s3_mant_r[d])));
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     for (int unsigned d = 0; d < 2; d++) begin
-      s4_prod_r[d] <= PROD_W'(i_s3_u[d][0+:SLICE_W]) * PROD_W'(s3_mant_r[d][0])
-          + (PROD_W'(i_s3_u[d][SLICE_W+:SLICE_W]) * PROD_W'(s3_mant_r[d][1]) << SLICE_W)
-          + (PROD_W'(i_s3_u[d][2*SLICE_W+:SLICE_W]) * PROD_W'(s3_mant_r[d][2]) << (2 * SLICE_W));
-      s4_u_r[d] <= wide_t'(i_s3_u[d]);
+      s4_prod_r[d] <= s3_prod[d];
+      s4_u_r[d]    <= wide_t'(i_s3_u[d]);
     end
     s4_diag_r  <= i_s3_diag;
     s4_code_r  <= i_s3_code;
