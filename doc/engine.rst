@@ -354,10 +354,10 @@ the parent's visit (or of the root turn) and S1 of the level's first visit.
 
 * S2 forms u = b + c (L-1) of the child from the new path, as a sum and a
   carry.
-* S3 adds them and forms the product of u and m, the top 9 bits of the reciprocal's
-  mantissa. S4 shifts it into the estimate p = round(u m / 2^(shift-5)),
-  clamped to the grid. u of 2^24 or more gives the top level and u <= 0
-  gives 0.
+* S3 adds them and forms the product of u and m, the top 9 bits of the
+  reciprocal's mantissa. S4 shifts it into the estimate
+  p = round(u m / 2^(shift-5)), clamped to the grid. u of 2^24 or more
+  gives the top level and u <= 0 gives 0.
 * S1 compares u with c (2p-1) and c (2p+1), which settles p0 = p - 1, p or
   p + 1, clamped to the grid, and compares u with 2c (p-1), 2cp and
   2c (p+1) for the direction u >= 2c p0. Every such bound lies in
@@ -728,10 +728,15 @@ the macro read, the AND-OR that takes the child's element of R from the
 word, the product terms, six levels of full adders and the carry-select
 add. We therefore end the child u in S2 at its carry-save tree, as the
 child partial sums already end, and register the sum and the carry of each
-component (64 more flops). S3 adds them with the same carry-select add and
-feeds the sum to the estimate product and to the S4 register of u. The u
-that ``jsd_eng_slice`` receives is therefore the value that S2 registered
-before, bit for bit, and so are the estimate and the slice.
+component (128 flops where u had 64). The two lowest bits of each carry are
+always zero, and synthesis drops their flops. S3 adds sum and carry with
+the same carry-select add and feeds the result to the estimate product and
+to the S4 register of u. The u that ``jsd_eng_slice`` receives is therefore
+the value that S2 registered before, bit for bit and in the same cycle, and
+so are the estimate and the slice. Note that the child u output of
+``jsd_eng_calc`` (``o_s3_child_u``) is now combinational from its S3
+registers. It feeds only ``jsd_eng_slice``, so no port of ``jsd_eng``
+changes.
 
 The add now lies ahead of the estimate product in S3. On the RTL before,
 the product had +378.1 ps in the engine alone (``make synth-units
@@ -743,6 +748,34 @@ carry of u and the mantissa copies come from registers. No other stage
 changes, the pipeline keeps its four stages and the loop of one context
 its four cycles, and the stack write, the costs and every path into S4
 are untouched.
+
+The figures come from ``make synth-units UNIT=jsd_eng`` (mm build,
+``SYNTH_THREADS=2``). "Before" is the RTL with the add of the child u in
+S2.
+
+=================================================  ===========  ===========
+figure, alone                                      before       after
+=================================================  ===========  ===========
+child u into S3 (``u_calc.s3_child_u_r``)          +101.0 ps    +781.1 ps
+estimate product (``u_slice.s4_prod_r``)           +378.1 ps    +356.5 ps
+u into S4 (``u_slice.s4_u_r``)                     +2,423.7 ps  +1,376.6 ps
+turn pair (``u_turn.turn_pair_r``)                 +298.5 ps    +169.1 ps
+pair above (``u_pen.sel_rank_i_r``)                +315.0 ps    +229.9 ps
+clip level (``u_llr.s5_clip_level_r``)             +277.9 ps    +308.2 ps
+worst setup slack                                  +101.0 ps    +169.1 ps
+same, by the synthesis layout estimate             +6.3 ps      +6.5 ps
+cells                                              181,502      180,914
+registers                                          32,100       32,160
+=================================================  ===========  ===========
+
+The child u now has +781.1 ps from the R RAM read to its carry-save
+registers. The add and the written-out product in S3 have +356.5 ps,
+against +378.1 ps for the product alone before. The worst endpoint is now
+the turn pair from the S4 probe compare, whose RTL did not change. It lost
+129.4 ps, and the pair above 85.1 ps, because synthesis sizes its cells
+until its own estimate meets and the worst path of each run sets that.
+The registers grew by the 60 flops of the carry, and the cells fell by
+588. The full builds (``make synth``) have not been run on this RTL.
 
 Enumerator state write
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -838,14 +871,11 @@ Known weaknesses
   its area nor its timing has been measured (see Synthesis).
 * The engine keeps λ̄ and the result in flops, so it is large. The R RAM
   takes eleven 32-word macros for 16 words, half of each macro unused.
-* The engine misses 360 MHz alone by 65.5 ps at 24 endpoints (``make
-  synth-units UNIT=jsd_eng``), on the clip level of ``jsd_llr``, which adds
-  C to Tc behind the S4 sum. The same RTL path had +26.4 and +120.4 ps in
-  the two runs before, and the synthesis layout estimate meets in every run.
-  In the full mm build (``make synth``) eleven engines miss, by up to
-  230.4 ps, on the turn pair from the S4 probe compare, the enumerator's
-  pair above and S2 steps, the clip level and the child u (see Enumerator
-  state write under Synthesis).
+* The engine meets 360 MHz alone in synthesis by 169.1 ps, on the turn
+  pair from the S4 probe compare (``make synth-units UNIT=jsd_eng``, see
+  Child u in carry-save form under Synthesis). The full builds (``make
+  synth``) have not been run since the child u moved to carry-save form.
+  Before it, the full mm build missed only on the child u, in two engines.
 * Four contexts of one engine that end close together with long results
   queue at the result buffer, as described under Contexts. The 29-cycle
   worst case was worked out by hand, and no proof covers six-beat results.
