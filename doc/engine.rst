@@ -85,20 +85,21 @@ S3     Final adds of the child partial sums and their stack write. Rounded
        magnitudes q of the residuals and costs d = q^2 >> 8 (one 15 x 15
        square each, four with the probe's). Product of the child u and the reciprocal (24 x 9).
        Parent metric T of the level. ``jsd_pen``: open mask and highest-set
-       search for both outcomes, and for the pair above its quadrature rank
-       (the diagonal less the in-phase rank, a 7-bit subtraction) and its
-       zig-zag levels, and the zig-zag levels of the next probe pair for
-       both outcomes of the probe.
+       search for the four variants, each followed by the quadrature rank
+       and the zig-zag levels of its next pair, for the pair above its
+       quadrature rank (the diagonal less the in-phase rank, a 7-bit
+       subtraction) and its zig-zag levels, and the zig-zag levels of the
+       next probe pair for both outcomes of the probe.
        ``jsd_llr``: two more levels of both maxima (24 to 6 values), the
        parts of the two radii.
 S4     s = T + d_I + d_Q, compared with every part of both radii (one tree
        per part), and Tc = min(s, MAX). The probe's sum compared with every
        part of the level radius in the same way. Slice estimate of the child (a shift
-       and a 7-bit increment). Turn registers, path, parent metric and
-       context state by the outcome. ``jsd_pen``: quadrature ranks and
-       zig-zag levels of the candidates for both outcomes of the pair and
-       of the probe, the level's new state picked from four states
-       carried from S2, entry of the child. ``jsd_llr``: leaf decision.
+       and a 7-bit increment). Turn registers, picked by the compares from
+       the next turns of every outcome, which are formed from registers.
+       Path, parent metric and context state by the outcome. ``jsd_pen``:
+       the level's new state picked from four states carried from S2,
+       entry of the child. ``jsd_llr``: leaf decision.
 S5     λ̄ of every bit after a leaf, compared with Tc and with the clip
        level at once. This stage overlaps S1 of the next turn of the same
        context, which reads no λ̄.
@@ -146,15 +147,18 @@ The stages come to about two adds as follows.
   as three 8 x 9 products of the parts of u, each with its own copy of the
   mantissa. The maxima take two more compare levels. ``jsd_pen`` forms the
   quadrature rank of the pair above, a 7-bit subtraction, ahead of its
-  zig-zag levels.
+  zig-zag levels. It does the same for the next pair of each variant behind
+  its highest-set search, so that chain holds three adds of 7 bits (the
+  subtraction, the increment of the rank before it is halved and the level
+  p0 plus or minus that half) after six select levels.
 * S4: every compare of s with a part is one tree of four operands, and the
   compares are combined by an AND of at most seven terms. Tc is a tree of
   three operands beside them. The probe's compares are the same trees,
-  with a copy of T of their own, and run beside the pair's. The next pair
-  of the visited level is picked from four variants: the probe's outcome
-  picks the two of its cut, and the pair's outcome makes the last select,
-  so its path has the same depth as without the probe. The level's new
-  state is picked by the same two compares from registers, and S4 reads no
+  with a copy of T of their own, and run beside the pair's. The next turn
+  of every outcome is formed from registers while the compares run, and
+  the compares then make only the last three selects into the turn
+  registers, with no add behind them (see Next pair). The level's new
+  state is picked by two of the compares from registers, and S4 reads no
   level state. The estimate's shift and increment are narrow.
 * S5: every λ̄ of the context is compared with Tc and with the clip level
   in parallel, and Tc and the old λ_ML are clipped apart, so the new value
@@ -196,6 +200,15 @@ therefore keeps such selects out of long paths:
 * The read addresses of the R RAM and the stack come from their own copies
   of the issue counter and the level, because the macro pins would else
   load the registers that S1 reads (-178 ps in one run).
+* The three compares of S4 (the pair against the level and the candidate
+  radius, and the probe against the level radius) each end in seven
+  compare bits, which carry ``keep``, and their AND is built in copies, one
+  per group of readers: the enumerator's state write, the descent and leaf
+  decisions, the level, child and flags of the next turn, and each half of
+  its pair and of its ranks. Synthesis joins equal wires under ``keep``, so
+  the copies carry ``dont_touch``, which gives each copy gates of its own
+  back to the kept compare bits. The probe has no copy for the descent,
+  which does not read it.
 * ``o_perf_busy`` and ``o_perf_visit`` leave through flops, one cycle after
   the issue slot.
 
@@ -256,13 +269,30 @@ S4 picks the next turn's level and pair from four cases, in this order:
    are the exact slice, chosen in S1 of the next turn from the estimate
    that S4 registers.
 2. The visited level still has a pair after the outcome: that pair. The
-   pen has computed it in S2 to S4 for the four outcomes of the visited
+   pen has computed it in S2 and S3 for the four outcomes of the visited
    pair (removed or kept) and the probe (a cut made or not), and the two
    compares pick one. Without a probe the variants of a cut equal the
    others.
 3. Otherwise the lowest level above the visited one with pairs left: its
    next pair from its stored state, found in S1 to S3.
 4. Otherwise none, and the next turn ends the search.
+
+The choice among the cases waits for the three compares of S4, so it is
+made the other way round. From registers alone S4 forms one next turn per
+variant v, which is case 2 when the pen found a pair for v and case 3
+otherwise, and the turn of case 1. The turn registers of a slot without a
+visit (a root turn or an empty slot) take the same value for every outcome.
+The compares then pick, with the probe's compare making the last select:
+
+* the visited pair over the level radius: the turn of variant {probe cut
+  made, 1};
+* the pair under the level radius, and over the candidate radius or at
+  level 0: the turn of variant {probe cut made, 0};
+* otherwise a descent, case 1.
+
+The pen gives the ranks and levels of every variant from registers, formed
+in S3, so the compares pass only selects on their way into the turn
+registers and the RAM read address.
 
 A level's stored state is always on the diagonal of its next pair. Its
 limit is the highest in-phase rank still to visit on that diagonal, which
@@ -796,6 +826,28 @@ The stream build's full synthesis (``make synth VARIANT=stream``) has not
 been completed on this RTL. Its one run was stopped by the kernel for lack
 of memory on a shared machine.
 
+Turn registers from the S4 compares
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Synthesis now builds the paths between registers for a clock derated by
+10% (``SYNTH_DERATE``), and its report still times them at the clock of the
+SDC. With the derate, the full stream build (``make synth
+VARIANT=stream``) misses on the turn pair from the probe's compare
+(``u_turn.turn_pair_r``) by 20.6 ps in one engine, and the full mm build
+(``make synth VARIANT=mm``) meets it by 194.6 ps or more. Without the
+derate the same path had -26.2 ps (mm) and -128.2 ps (stream).
+
+The path ran from the probe's compare through a gate with over 80 loads,
+the selects of the cut and uncut variants and the last select by the
+pair's compare, and then through about six full adders and an XNOR gate
+into the register. Synthesis had moved the select of the variants ahead of the
+zig-zag levels that the pen formed in S4, and shared one adder among the
+four variants, so the adds waited for the compare. The pen now forms those
+levels and the quadrature ranks in S3, S4 forms the next turn of every
+outcome from registers, and the compares reach the turn registers through
+copies of their own and three selects (see Pipeline, Next pair and
+Fan-out).
+
 Known weaknesses
 ----------------
 
@@ -884,8 +936,8 @@ removed}.
 =======  =========  =======  ================================================
 variant  probe cut  removed  formed
 =======  =========  =======  ================================================
-0        no         no       step in S2, highest-set search in S3, ranks and
-                             levels in S4
+0        no         no       step in S2, highest-set search, ranks and levels
+                             in S3
 1        no         yes      as variant 0
 2        yes        no       as variant 0, from the alive mask with the
                              probe's cut and the next diagonal inside it
@@ -925,7 +977,8 @@ pair removed}, which also picks the next pair, and the state is written at
   probe state from the slice and direction that S2 holds.
 * S4 holds the alive mask and the limit of each step next to the diagonal,
   rank and found bit that it holds already, the two probe states and their
-  probe levels.
+  probe levels, and the quadrature rank and zig-zag levels of each step's
+  next pair.
 
 ================  =========================================  ================
 field             written from                               picked by
@@ -1151,15 +1204,18 @@ the selection of the pair above (``o_sel_*``) reads no look-ahead field.
   compare per position, a 64-bit OR and two mask ANDs.
 * S3: four highest-set searches of six select levels instead of two, and
   beside them four rank-to-level conversions of 6 bits for the probe levels
-  of both probe states.
-* S4: eight rank-to-level conversions instead of four. The state write is
-  one 4-to-1 select of registered states by the two compares and reads no
-  level state.
+  of both probe states. Behind each search come the quadrature rank and
+  the two rank-to-level conversions of its next pair, eight in all.
+* S4: no arithmetic of the pen. The state write is one 4-to-1 select of
+  registered states by the two compares and reads no level state, and the
+  next pairs of the variants leave from registers.
 
 The level state grows by 53 bits (41 of probe state and 12 of probe
 levels), or 1,696 flops for the 32 levels of an engine. The S2 copies of the probe state and the two extra variants of S3
 and S4 add 214 flops, and carrying the state write to S4 about 460 more
-(see State write).
+(see State write). The S4 registers of the variants' next pairs, a
+quadrature rank and two levels of 6 bits for each, add 72 flops, and the S4
+copy of the code goes.
 
 Synthesized alone (``make synth-units UNIT=jsd_pen``), the pen has 30,746
 cells and 4,931 registers, against 18,982 and 3,409 for the same run on
