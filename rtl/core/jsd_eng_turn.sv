@@ -180,11 +180,28 @@ module jsd_eng_turn
   end
 
   // S4: DECISION
-  logic [METRIC_W+1:0] s4_sum;
-  logic                s4_over_level;
-  logic                s4_over_cand;
-  logic                s4_probe_over;
-  logic                s4_enter;
+  // Each compare ends in one bit per part, and the turn registers take the
+  // AND of the bits from copies of their own, one per group of bits.
+  // Synthesis joins equal nets that carry keep, so the copies carry
+  // dont_touch, which gives each its own gates back to the kept bits. A net
+  // under dont_touch gets no buffers either, so the enumerator and the
+  // descent, which drive many loads, read a plain net.
+  localparam int unsigned COPY_LEVEL = 0;  // level, child and flags of the next turn
+  localparam int unsigned COPY_PAIR = 1;  // pair, [1] quadrature and [2] in-phase
+  localparam int unsigned COPY_RANK = 3;  // ranks, [3] quadrature and [4] in-phase
+  localparam int unsigned TURN_COPIES = 5;
+
+  logic [    METRIC_W+1:0] s4_sum;
+  (* keep *)logic [RADIUS_PARTS-1:0] s4_level_above;  // the sum over each part
+  (* keep *)logic [RADIUS_PARTS-1:0] s4_cand_above;
+  (* keep *)logic [RADIUS_PARTS-1:0] s4_probe_above;
+  logic                    s4_over_level;
+  logic                    s4_over_cand;
+  logic                    s4_probe_over;  // a probe is made and is over
+  (* dont_touch *)logic [ TURN_COPIES-1:0] turn_over_level;
+  (* dont_touch *)logic [ TURN_COPIES-1:0] turn_over_cand;
+  (* dont_touch *)logic [ TURN_COPIES-1:0] turn_probe_over;
+  logic                    s4_enter;
 
   always_comb begin
     s4_sum = (METRIC_W + 2)'(i_s4_parent) + (METRIC_W + 2)'(i_s4_cost[1])
@@ -194,23 +211,29 @@ module jsd_eng_turn
     // Tc is over a radius when it is over every part. The sum is compared
     // before saturation, one tree per part, and a part of MAX is never
     // below Tc.
-    s4_over_level = 1'b1;
-    s4_over_cand = 1'b1;
     for (int unsigned n = 0; n < RADIUS_PARTS; n++) begin
-      s4_over_level &= (METRIC_W + 2)'(i_s4_parent) + (METRIC_W + 2)'(i_s4_cost[1])
-                     + (METRIC_W + 2)'(i_s4_cost[0]) > (METRIC_W + 2)'(i_s4_level_parts[n])
-                     && i_s4_level_parts[n] != METRIC_MAX;
-      s4_over_cand &= (METRIC_W + 2)'(i_s4_parent) + (METRIC_W + 2)'(i_s4_cost[1])
-                    + (METRIC_W + 2)'(i_s4_cost[0]) > (METRIC_W + 2)'(i_s4_cand_parts[n])
-                    && i_s4_cand_parts[n] != METRIC_MAX;
+      s4_level_above[n] = (METRIC_W + 2)'(i_s4_parent) + (METRIC_W + 2)'(i_s4_cost[1])
+                        + (METRIC_W + 2)'(i_s4_cost[0]) > (METRIC_W + 2)'(i_s4_level_parts[n])
+                        && i_s4_level_parts[n] != METRIC_MAX;
+      s4_cand_above[n] = (METRIC_W + 2)'(i_s4_parent) + (METRIC_W + 2)'(i_s4_cost[1])
+                       + (METRIC_W + 2)'(i_s4_cost[0]) > (METRIC_W + 2)'(i_s4_cand_parts[n])
+                       && i_s4_cand_parts[n] != METRIC_MAX;
     end
 
     // The probe's Tc against the same parts of the level radius
-    s4_probe_over = i_s4_probe;
     for (int unsigned n = 0; n < RADIUS_PARTS; n++) begin
-      s4_probe_over &= (METRIC_W + 2)'(i_s4_probe_parent) + (METRIC_W + 2)'(i_s4_probe_cost[1])
-                     + (METRIC_W + 2)'(i_s4_probe_cost[0]) > (METRIC_W + 2)'(i_s4_level_parts[n])
-                     && i_s4_level_parts[n] != METRIC_MAX;
+      s4_probe_above[n] = (METRIC_W + 2)'(i_s4_probe_parent) + (METRIC_W + 2)'(i_s4_probe_cost[1])
+                        + (METRIC_W + 2)'(i_s4_probe_cost[0]) > (METRIC_W + 2)'(i_s4_level_parts[n])
+                        && i_s4_level_parts[n] != METRIC_MAX;
+    end
+
+    s4_over_level = &s4_level_above;
+    s4_over_cand  = &s4_cand_above;
+    s4_probe_over = i_s4_probe && &s4_probe_above;
+    for (int unsigned c = 0; c < TURN_COPIES; c++) begin
+      turn_over_level[c] = &s4_level_above;
+      turn_over_cand[c]  = &s4_cand_above;
+      turn_probe_over[c] = i_s4_probe && &s4_probe_above;
     end
 
     o_s4_descend = i_s4_visit && !s4_over_level && !s4_over_cand && i_s4_level != '0;
@@ -223,61 +246,123 @@ module jsd_eng_turn
   assign o_s4_probe_over = s4_probe_over;
   assign o_s4_enter      = s4_enter;
 
-  // NEXT PAIR OF THE VISITED LEVEL
-
-  // The probe's outcome picks the cut or uncut variants first, and the
-  // visited pair's compare makes the last select, so that its path is no
-  // longer than without the probe.
-  logic [1:0]            cut_found;  // [1] with the visited pair removed
-  logic [1:0][PAM_W-1:0] cut_rank_i;
-  logic [1:0][PAM_W-1:0] cut_rank_q;
-  logic [1:0][PAM_W-1:0] cut_pam_i;
-  logic [1:0][PAM_W-1:0] cut_pam_q;
-
-  always_comb begin
-    for (int unsigned v = 0; v < 2; v++) begin
-      cut_found[v]  = s4_probe_over ? i_s4_next_found[2+v] : i_s4_next_found[v];
-      cut_rank_i[v] = s4_probe_over ? i_s4_next_rank_i[2+v] : i_s4_next_rank_i[v];
-      cut_rank_q[v] = s4_probe_over ? i_s4_next_rank_q[2+v] : i_s4_next_rank_q[v];
-      cut_pam_i[v]  = s4_probe_over ? i_s4_next_pam_i[2+v] : i_s4_next_pam_i[v];
-      cut_pam_q[v]  = s4_probe_over ? i_s4_next_pam_q[2+v] : i_s4_next_pam_q[v];
-    end
-  end
-
   // NEXT TURN
+  typedef struct packed {
+    logic                  left;   // the search has a pair left
+    logic                  slice;  // first visit of the level
+    logic [LEVEL_W-1:0]    level;
+    logic [LEVEL_W-1:0]    child;
+    logic                  top;    // the level is nt, which reads ybar
+    logic [1:0][PAM_W-1:0] pair;   // [1] in-phase
+    logic [1:0][PAM_W-1:0] rank;
+  } turn_t;
 
-  // A slot without a visit prepares a root turn, whose level and child are
-  // both nt. The root turn reads at level nt, which keeps the R data
-  // defined.
-  logic                          next_left;
-  logic [LEVEL_W-1:0]            next_top_level;
-  logic [LEVEL_W-1:0]            next_child;
-  logic [LEVEL_W-1:0]            next_level;
-  logic [        1:0][PAM_W-1:0] next_pair;
-  logic [        1:0][PAM_W-1:0] next_rank;
+  // Outcomes of a visit, by the compares of the visited pair
+  localparam int unsigned REMOVED = 0;  // over the level radius
+  localparam int unsigned KEPT = 1;  // over the candidate radius only, or a leaf
+  localparam int unsigned UNDER = 2;  // under both radii
+  localparam int unsigned OUTCOMES = 3;
+
+  // The last selects: the pair's compares, then the probe's
+  function automatic turn_t pick_turn(turn_t [1:0][OUTCOMES-1:0] turns, logic probe_over,
+                                      logic over_level, logic over_cand);
+    turn_t [1:0] by_probe;
+    for (int unsigned p = 0; p < 2; p++) begin
+      if (over_level) begin
+        by_probe[p] = turns[p][REMOVED];
+      end else if (over_cand) begin
+        by_probe[p] = turns[p][KEPT];
+      end else begin
+        by_probe[p] = turns[p][UNDER];
+      end
+    end
+    return probe_over ? by_probe[1] : by_probe[0];
+  endfunction
+
+  // The turn of every outcome is formed from registers while the compares
+  // run. A slot without a visit prepares a root turn, whose level and child
+  // are both nt, and the root turn reads at level nt, which keeps the R
+  // data defined.
+  logic  [    LEVEL_W-1:0]               next_top_level;
+  turn_t                                 idle_turn;  // slot without a visit
+  turn_t                                 enter_turn;  // descent or root turn
+  turn_t [            3:0]               variant_turn;  // by {probe over, visited pair removed}
+  turn_t [            1:0][OUTCOMES-1:0] outcome_turn;  // [1] probe over
+  /* verilator lint_off UNUSEDSIGNAL */
+  turn_t [TURN_COPIES-1:0]               picked_turn;  // by each copy of the compares
+  /* verilator lint_on UNUSEDSIGNAL */
+  turn_t                                 next_turn;
 
   always_comb begin
     next_top_level = LEVEL_W'(i_s4_nt - 1'b1);
-    next_left = 1'b1;
-    if (!i_s4_visit && !i_s4_root) begin
-      next_level = next_top_level;
-      next_pair  = '0;
-      next_rank  = '0;
-    end else if (s4_enter) begin
-      next_level = i_s4_child;
-      next_pair  = '0;  // the slice, chosen in S1
-      next_rank  = '0;
-    end else if (cut_found[s4_over_level]) begin
-      next_level = i_s4_level;
-      next_pair  = {cut_pam_i[s4_over_level], cut_pam_q[s4_over_level]};
-      next_rank  = {cut_rank_i[s4_over_level], cut_rank_q[s4_over_level]};
-    end else begin
-      next_left  = s4_up_found_r;
-      next_level = s4_up_level_r;
-      next_pair  = s4_up_pam_r;
-      next_rank  = s4_up_rank_r;
+
+    idle_turn = '{
+        left: 1'b1,
+        slice: 1'b0,
+        level: next_top_level,
+        child: next_top_level,
+        top: 1'b1,
+        pair: '0,
+        rank: '0
+    };
+    // The pair of an entry is the slice, chosen in S1.
+    enter_turn = '{
+        left: 1'b1,
+        slice: 1'b1,
+        level: i_s4_child,
+        child: i_s4_child - 1'b1,
+        top: i_s4_child == next_top_level,
+        pair: '0,
+        rank: '0
+    };
+
+    // The visited level's next pair, or the pair above when it has none
+    for (int unsigned v = 0; v < 4; v++) begin
+      if (i_s4_next_found[v]) begin
+        variant_turn[v] = '{
+            left: 1'b1,
+            slice: 1'b0,
+            level: i_s4_level,
+            child: i_s4_level - 1'b1,
+            top: i_s4_level == next_top_level,
+            pair: {i_s4_next_pam_i[v], i_s4_next_pam_q[v]},
+            rank: {i_s4_next_rank_i[v], i_s4_next_rank_q[v]}
+        };
+      end else begin
+        variant_turn[v] = '{
+            left: s4_up_found_r,
+            slice: 1'b0,
+            level: s4_up_level_r,
+            child: s4_up_level_r - 1'b1,
+            top: s4_up_level_r == next_top_level,
+            pair: s4_up_pam_r,
+            rank: s4_up_rank_r
+        };
+      end
     end
-    next_child = i_s4_visit || i_s4_root ? next_level - 1'b1 : next_top_level;
+
+    // A leaf under both radii moves on in its own level.
+    for (int unsigned p = 0; p < 2; p++) begin
+      if (i_s4_root) begin
+        outcome_turn[p] = {OUTCOMES{enter_turn}};
+      end else if (!i_s4_visit) begin
+        outcome_turn[p] = {OUTCOMES{idle_turn}};
+      end else begin
+        outcome_turn[p][REMOVED] = variant_turn[2*p+1];
+        outcome_turn[p][KEPT]    = variant_turn[2*p];
+        outcome_turn[p][UNDER]   = i_s4_level == '0 ? variant_turn[2*p] : enter_turn;
+      end
+    end
+
+    for (int unsigned c = 0; c < TURN_COPIES; c++) begin
+      picked_turn[c] =
+          pick_turn(outcome_turn, turn_probe_over[c], turn_over_level[c], turn_over_cand[c]);
+    end
+
+    // Each group of turn bits takes its own copy.
+    next_turn      = picked_turn[COPY_LEVEL];
+    next_turn.pair = {picked_turn[COPY_PAIR+1].pair[1], picked_turn[COPY_PAIR].pair[0]};
+    next_turn.rank = {picked_turn[COPY_RANK+1].rank[1], picked_turn[COPY_RANK].rank[0]};
   end
 
   always_ff @(posedge i_clk) begin
@@ -292,17 +377,17 @@ module jsd_eng_turn
     end else begin
       turn_valid_r <= i_s4_visit || i_s4_root;
       turn_ctx_r   <= i_s4_ctx;
-      turn_left_r  <= next_left;
-      turn_level_r <= next_level;
-      turn_child_r <= next_child;
-      turn_top_r   <= next_level == next_top_level;
-      turn_slice_r <= s4_enter;
+      turn_left_r  <= next_turn.left;
+      turn_level_r <= next_turn.level;
+      turn_child_r <= next_turn.child;
+      turn_top_r   <= next_turn.top;
+      turn_slice_r <= next_turn.slice;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    turn_pair_r <= next_pair;
-    turn_rank_r <= next_rank;
+    turn_pair_r <= next_turn.pair;
+    turn_rank_r <= next_turn.rank;
   end
 
   // The read addresses of the R RAM and the stack have copies of the issue
@@ -314,7 +399,7 @@ module jsd_eng_turn
       ram_level_r <= '0;
     end else begin
       ram_ctx_r   <= ram_ctx_r + 1'b1;
-      ram_level_r <= next_level;
+      ram_level_r <= next_turn.level;
     end
   end
 

@@ -377,9 +377,9 @@ module jsd_pen
   // S1 reads the visited level, which nothing else writes until the
   // visit's own S4, so the state that S4 writes is formed from this read.
   // S2 steps it for the four outcomes and steps the probe for both of its
-  // outcomes, S3 searches for the next pair of each step, and S4 gives the
-  // zig-zag levels and writes the state that the two compares pick. The
-  // limit of the visited level is not read.
+  // outcomes, S3 searches for the next pair of each step and gives its
+  // ranks and zig-zag levels, and S4 writes the state that the two compares
+  // pick. The limit of the visited level is not read.
   /* verilator lint_off UNUSEDSIGNAL */
   level_t s1_level;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -476,8 +476,14 @@ module jsd_pen
     s3_probe_after_r <= s2_probe_after;
   end
 
+  // The ranks and levels of each variant's next pair are formed here, so
+  // that they leave S4 from registers and no add of them waits for the
+  // engine's compares.
   logic [3:0]                       s3_found;
   logic [3:0][PAM_W-1:0]            s3_rank_i;
+  logic [3:0][PAM_W-1:0]            s3_rank_q;
+  logic [3:0][PAM_W-1:0]            s3_pam_i;
+  logic [3:0][PAM_W-1:0]            s3_pam_q;
   logic [1:0][      1:0][PAM_W-1:0] s3_probe_pam;  // [1] probe over
 
   always_comb begin
@@ -486,6 +492,9 @@ module jsd_pen
       open         = open_mask(s3_step_r[v].alive, s3_step_r[v].limit);
       s3_rank_i[v] = highest_set(open);
       s3_found[v]  = open != '0;
+      s3_rank_q[v] = PAM_W'(s3_step_r[v].diag - DIAG_W'(s3_rank_i[v]));
+      s3_pam_i[v]  = rank_to_pam(s3_rank_i[v], s3_p0_r[1], s3_up_r[1], s3_code_r);
+      s3_pam_q[v]  = rank_to_pam(s3_rank_q[v], s3_p0_r[0], s3_up_r[0], s3_code_r);
     end
     for (int unsigned c = 0; c < 2; c++) begin
       s3_probe_pam[c] = probe_levels(s3_probe_after_r[c].phase, s3_probe_after_r[c].rank, s3_p0_r,
@@ -493,15 +502,17 @@ module jsd_pen
     end
   end
 
-  logic                                     s4_valid_r;
-  logic   [QAM_W-1:0]                       s4_code_r;
-  logic   [      1:0][PAM_W-1:0]            s4_p0_r;
-  logic   [      1:0]                       s4_up_r;
-  logic   [      3:0]                       s4_found_r;
-  logic   [      3:0][PAM_W-1:0]            s4_rank_i_r;
-  step_t  [      3:0]                       s4_step_r;
-  probe_t [      1:0]                       s4_probe_after_r;
-  logic   [      1:0][      1:0][PAM_W-1:0] s4_probe_pam_r;
+  logic                               s4_valid_r;
+  logic   [1:0][PAM_W-1:0]            s4_p0_r;
+  logic   [1:0]                       s4_up_r;
+  logic   [3:0]                       s4_found_r;
+  logic   [3:0][PAM_W-1:0]            s4_rank_i_r;
+  logic   [3:0][PAM_W-1:0]            s4_rank_q_r;
+  logic   [3:0][PAM_W-1:0]            s4_pam_i_r;
+  logic   [3:0][PAM_W-1:0]            s4_pam_q_r;
+  step_t  [3:0]                       s4_step_r;
+  probe_t [1:0]                       s4_probe_after_r;
+  logic   [1:0][      1:0][PAM_W-1:0] s4_probe_pam_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -512,25 +523,23 @@ module jsd_pen
   end
 
   always_ff @(posedge i_clk) begin
-    s4_code_r        <= s3_code_r;
     s4_p0_r          <= s3_p0_r;
     s4_up_r          <= s3_up_r;
     s4_found_r       <= s3_found;
     s4_rank_i_r      <= s3_rank_i;
+    s4_rank_q_r      <= s3_rank_q;
+    s4_pam_i_r       <= s3_pam_i;
+    s4_pam_q_r       <= s3_pam_q;
     s4_step_r        <= s3_step_r;
     s4_probe_after_r <= s3_probe_after_r;
     s4_probe_pam_r   <= s3_probe_pam;
   end
 
-  always_comb begin
-    for (int unsigned v = 0; v < 4; v++) begin
-      o_s4_found[v]  = s4_found_r[v];
-      o_s4_rank_i[v] = s4_rank_i_r[v];
-      o_s4_rank_q[v] = PAM_W'(s4_step_r[v].diag - DIAG_W'(s4_rank_i_r[v]));
-      o_s4_pam_i[v]  = rank_to_pam(s4_rank_i_r[v], s4_p0_r[1], s4_up_r[1], s4_code_r);
-      o_s4_pam_q[v]  = rank_to_pam(o_s4_rank_q[v], s4_p0_r[0], s4_up_r[0], s4_code_r);
-    end
-  end
+  assign o_s4_found  = s4_found_r;
+  assign o_s4_rank_i = s4_rank_i_r;
+  assign o_s4_rank_q = s4_rank_q_r;
+  assign o_s4_pam_i  = s4_pam_i_r;
+  assign o_s4_pam_q  = s4_pam_q_r;
 
   // OUTCOME
   // The two compares pick one of the four states carried from S2, so they
