@@ -202,13 +202,14 @@ therefore keeps such selects out of long paths:
   load the registers that S1 reads (-178 ps in one run).
 * The three compares of S4 (the pair against the level and the candidate
   radius, and the probe against the level radius) each end in seven
-  compare bits, which carry ``keep``, and their AND is built in copies, one
-  per group of readers: the enumerator's state write, the descent and leaf
-  decisions, the level, child and flags of the next turn, and each half of
-  its pair and of its ranks. Synthesis joins equal wires under ``keep``, so
-  the copies carry ``dont_touch``, which gives each copy gates of its own
-  back to the kept compare bits. The probe has no copy for the descent,
-  which does not read it.
+  compare bits, which carry ``keep``. The turn registers take their AND
+  from five copies, one for the level, child and flags of the next turn
+  and one for each half of its pair and of its ranks. Synthesis joins
+  equal wires under ``keep``, so the copies carry ``dont_touch``, which
+  gives each copy gates of its own back to the kept compare bits. A wire
+  under ``dont_touch`` gets no buffers, so the enumerator's state write
+  and the descent and leaf decisions, which drive many loads, read one
+  plain AND of each compare, which synthesis may buffer.
 * ``o_perf_busy`` and ``o_perf_visit`` leave through flops, one cycle after
   the issue slot.
 
@@ -847,6 +848,34 @@ levels and the quadrature ranks in S3, S4 forms the next turn of every
 outcome from registers, and the compares reach the turn registers through
 copies of their own and three selects (see Pipeline, Next pair and
 Fan-out).
+
+Synthesized alone (``make synth-units VARIANT=stream UNIT=jsd_eng``), the
+engine gave these figures before and after the change.
+
+===================================  ==========  ==========
+figure                               before      after
+===================================  ==========  ==========
+worst slack of the unit              101.0 ps    49.5 ps
+slack into ``u_turn.turn_pair_r``    298.5 ps    978.7 ps
+worst slack into a turn register     298.5 ps    805.5 ps
+worst slack into ``u_pen``           220.6 ps    163.5 ps
+cells                                181,502     181,139
+registers                            32,100      32,145
+===================================  ==========  ==========
+
+The worst path of the unit is in both runs the child u of ``jsd_eng_calc``
+from the R RAM, which the change does not touch, so its move from 101.0 ps
+to 49.5 ps comes from synthesis placing the whole unit anew. The slowest
+turn register is now ``turn_child_r``, from the pair's cost. The worst
+path of the pen now ends in the zig-zag levels of the next pairs, which S3
+forms behind its highest-set search. The full stream build (``make synth
+VARIANT=stream``) has not been run on this RTL, so the miss of 20.6 ps
+that it reported is not yet shown closed there.
+
+The turn module was checked equal to its form before the change by an
+equivalence check in Yosys (``equiv_struct``, ``equiv_simple`` and
+``equiv_induct``, with the registers matched by name), which is not one of
+the make targets.
 
 Known weaknesses
 ----------------
