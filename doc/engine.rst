@@ -877,6 +877,16 @@ equivalence check in Yosys (``equiv_struct``, ``equiv_simple`` and
 ``equiv_induct``, with the registers matched by name), which is not one of
 the make targets.
 
+On this RTL we ran the engine's unit, assertion and bring-up tests and the
+one-engine and look-ahead top tests of the mm list, and the engine tests of
+the stream list (``make test`` with ``TESTS``), and all passed. So did
+``make formal_pen_qam4`` (1,222 s), ``formal_pen_bmc20_qam16`` (814 s),
+``formal_pen_bmc12_mixed`` (202 s), ``formal_pen_bmc24_qam4`` (975 s) and
+``formal_eng_flow_k12`` (81 s), in wall time at a load of 4 to 15. The full
+proofs ``formal_pen_qam16`` and ``formal_pen_mixed`` reached their limit of
+an hour undecided, as before the change, and ``formal_pen_bmc20_mixed`` was
+not run.
+
 Known weaknesses
 ----------------
 
