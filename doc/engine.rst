@@ -88,10 +88,11 @@ S3     Final adds of the child partial sums and their stack write. Rounded
        its product with the reciprocal (24 x 9).
        Parent metric T of the level. ``jsd_pen``: open mask and highest-set
        search for the four variants, each followed by the quadrature rank
-       and the zig-zag levels of its next pair, for the pair above its
-       quadrature rank (the diagonal less the in-phase rank, a 7-bit
-       subtraction) and its zig-zag levels, and the zig-zag levels of the
-       next probe pair for both outcomes of the probe.
+       of its next pair, and the spans of both dimensions for the zig-zag
+       levels of those pairs, for the pair above its quadrature rank (the
+       diagonal less the in-phase rank, a 7-bit subtraction) and its
+       zig-zag levels, and the zig-zag levels of the next probe pair for
+       both outcomes of the probe.
        ``jsd_llr``: two more levels of both maxima (24 to 6 values), the
        parts of the two radii.
 S4     s = T + d_I + d_Q, compared with every part of both radii (one tree
@@ -100,8 +101,9 @@ S4     s = T + d_I + d_Q, compared with every part of both radii (one tree
        and a 7-bit increment). Turn registers, picked by the compares from
        the next turns of every outcome, which are formed from registers.
        Path, parent metric and context state by the outcome. ``jsd_pen``:
-       the level's new state picked from four states carried from S2,
-       entry of the child. ``jsd_llr``: leaf decision.
+       zig-zag levels of the four variants' next pairs from registered
+       ranks and spans, the level's new state picked from four states
+       carried from S2, entry of the child. ``jsd_llr``: leaf decision.
 S5     λ̄ of every bit after a leaf, compared with Tc and with the clip
        level at once. This stage overlaps S1 of the next turn of the same
        context, which reads no λ̄.
@@ -157,17 +159,22 @@ The stages come to about two adds as follows.
   part meets the product rows of the top bits, whose carries come last
   anyway. The maxima take two more compare levels. ``jsd_pen`` forms the
   quadrature rank of the pair above, a 7-bit subtraction, ahead of its
-  zig-zag levels. It does the same for the next pair of each variant behind
-  its highest-set search, so that chain holds three adds of 7 bits (the
-  subtraction, the increment of the rank before it is halved and the level
-  p0 plus or minus that half) after six select levels.
+  zig-zag levels. It forms the quadrature rank of the next pair of each
+  variant behind its highest-set search, so that chain holds one 7-bit
+  subtraction after six select levels. The levels of those pairs are left
+  to S4, and S3 forms beside the searches the span of each dimension (the
+  number of levels on the nearer side of p0) and the side with more, which
+  depend on p0, the direction and the order alone.
 * S4: every compare of s with a part is one tree of four operands, and the
   compares are combined by an AND of at most seven terms. Tc is a tree of
   three operands beside them. The probe's compares are the same trees,
   with a copy of T of their own, and run beside the pair's. The next turn
-  of every outcome is formed from registers while the compares run, and
-  the compares then make only the last three selects into the turn
-  registers, with no add behind them (see Next pair). The level's new
+  of every outcome is formed while the compares run, from registers and
+  from the zig-zag levels that ``jsd_pen`` forms from its registered ranks
+  and spans (a 7-bit compare, a subtraction or an increment, and an add of
+  7 bits per level), and the compares then make only the last three
+  selects into the turn registers, with no add behind them (see Next
+  pair). The level's new
   state is picked by two of the compares from registers, and S4 reads no
   level state. The estimate's shift and increment are narrow.
 * S5: every λ̄ of the context is compared with Tc and with the clip level
@@ -301,9 +308,12 @@ The compares then pick, with the probe's compare making the last select:
   level 0: the turn of variant {probe cut made, 0};
 * otherwise a descent, case 1.
 
-The pen gives the ranks and levels of every variant from registers, formed
-in S3, so the compares pass only selects on their way into the turn
-registers and the RAM read address.
+The pen gives the ranks of every variant from registers formed in S3, and
+their levels from those registers in S4. Each variant's two levels are
+kept as nets of their own in synthesis, so that no adder is shared among
+the variants behind a select that waits for a compare. The compares pass
+only selects on their way into the turn registers and the RAM read
+address.
 
 A level's stored state is always on the diagonal of its next pair. Its
 limit is the highest in-phase rank still to visit on that diagonal, which
@@ -939,6 +949,15 @@ forms behind its highest-set search. The full stream build (``make synth
 VARIANT=stream``) has not been run on this RTL, so the miss of 20.6 ps
 that it reported is not yet shown closed there.
 
+The full builds on this RTL (``make synth VARIANT=mm`` and ``make synth
+VARIANT=stream``, with the child u of "Child u in carry-save form") gave
++69.3 ps in the mm build, where every path met, and -119.8 ps in the stream
+build, at seven endpoints in four engines, all on the new chain of the pen
+in S3 (``u_pen.s3_step_r`` to ``u_pen.s4_pam_q_r``, 49 cells deep). That
+chain held the open mask, the highest-set search, the subtraction of the
+quadrature rank and the two adds of the zig-zag level in series. The
+levels therefore moved to S4 (see Split of the next-pair levels).
+
 The turn module was checked equal to its form before the change by an
 equivalence check in Yosys (``equiv_struct``, ``equiv_simple`` and
 ``equiv_induct``, with the registers matched by name), which is not one of
@@ -953,6 +972,36 @@ the stream list (``make test`` with ``TESTS``), and all passed. So did
 proofs ``formal_pen_qam16`` and ``formal_pen_mixed`` reached their limit of
 an hour undecided, as before the change, and ``formal_pen_bmc20_mixed`` was
 not run.
+
+Split of the next-pair levels
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The zig-zag level of rank r on one dimension is p0 for r = 0. Otherwise,
+with b the span (the number of levels on the nearer side of p0, that is
+the smaller of p0 and L-1-p0) it is p0 plus or minus (r+1) >> 1 while
+r <= 2b, by the parity of r and the direction, and beyond that p0 plus or
+minus r - b, towards the far side. b and the far side depend only on p0,
+the direction and the order, which S3 holds in registers from the start
+of the stage.
+
+S3 now ends each variant's chain at its quadrature rank (the diagonal less
+the in-phase rank of the search) and registers both ranks, as it did
+before the look-ahead's turn registers moved. Beside the searches it forms
+b and the far side of each dimension and registers them. S4 forms the two
+levels of each variant from those registers: the compare of r with 2b, the
+increment and the subtraction r - b side by side, and one add of 7 bits
+into p0, with the result picked by the compare, r = 0 and the parity. The
+levels of each variant are marked to be kept, so that synthesis cannot
+share one adder among the variants behind the select of the compares,
+which was the fault of the turn pair before (see Turn registers from the
+S4 compares). The turn module takes the levels as before, now from these
+nets, and its selects by the compares follow them.
+
+The levels of the probe pairs and of the pair above are unchanged. The
+values at every port of ``jsd_pen`` are unchanged in every cycle, and so
+are the engine's ports. The S3 chain loses the two adds of the level, and
+the S4 path of a level (the compare, one add and the select) runs beside
+the S4 compares of the engine, which are trees of four 24-bit operands.
 
 Known weaknesses
 ----------------
@@ -1039,8 +1088,8 @@ removed}.
 =======  =========  =======  ================================================
 variant  probe cut  removed  formed
 =======  =========  =======  ================================================
-0        no         no       step in S2, highest-set search, ranks and levels
-                             in S3
+0        no         no       step in S2, highest-set search and ranks in S3,
+                             levels in S4
 1        no         yes      as variant 0
 2        yes        no       as variant 0, from the alive mask with the
                              probe's cut and the next diagonal inside it
@@ -1080,8 +1129,8 @@ pair removed}, which also picks the next pair, and the state is written at
   probe state from the slice and direction that S2 holds.
 * S4 holds the alive mask and the limit of each step next to the diagonal,
   rank and found bit that it holds already, the two probe states and their
-  probe levels, and the quadrature rank and zig-zag levels of each step's
-  next pair.
+  probe levels, the quadrature rank of each step's next pair and the span
+  and far side of each dimension.
 
 ================  =========================================  ================
 field             written from                               picked by
@@ -1307,18 +1356,18 @@ the selection of the pair above (``o_sel_*``) reads no look-ahead field.
   compare per position, a 64-bit OR and two mask ANDs.
 * S3: four highest-set searches of six select levels instead of two, and
   beside them four rank-to-level conversions of 6 bits for the probe levels
-  of both probe states. Behind each search come the quadrature rank and
-  the two rank-to-level conversions of its next pair, eight in all.
-* S4: no arithmetic of the pen. The state write is one 4-to-1 select of
-  registered states by the two compares and reads no level state, and the
-  next pairs of the variants leave from registers.
+  of both probe states. Behind each search comes the quadrature rank of
+  its next pair, and beside them the spans of both dimensions.
+* S4: the eight rank-to-level conversions of the variants' next pairs,
+  from registered ranks and spans. The state write is one 4-to-1 select of
+  registered states by the two compares and reads no level state.
 
 The level state grows by 53 bits (41 of probe state and 12 of probe
 levels), or 1,696 flops for the 32 levels of an engine. The S2 copies of the probe state and the two extra variants of S3
 and S4 add 214 flops, and carrying the state write to S4 about 460 more
-(see State write). The S4 registers of the variants' next pairs, a
-quadrature rank and two levels of 6 bits for each, add 72 flops, and the S4
-copy of the code goes.
+(see State write). The S4 registers of the variants' quadrature ranks (6
+bits each) and of the span (7 bits) and far side of both dimensions add 40
+flops, and the S4 copy of the code goes.
 
 Synthesized alone (``make synth-units UNIT=jsd_pen``), the pen has 30,746
 cells and 4,931 registers, against 18,982 and 3,409 for the same run on
