@@ -88,11 +88,10 @@ S3     Final adds of the child partial sums and their stack write. Rounded
        its product with the reciprocal (24 x 9).
        Parent metric T of the level. ``jsd_pen``: open mask and highest-set
        search for the four variants, each followed by the quadrature rank
-       of its next pair, and the spans of both dimensions for the zig-zag
-       levels of those pairs, for the pair above its quadrature rank (the
-       diagonal less the in-phase rank, a 7-bit subtraction) and its
-       zig-zag levels, and the zig-zag levels of the next probe pair for
-       both outcomes of the probe.
+       of its next pair, and beside them the spans of both dimensions. The
+       quadrature rank of the pair above (the diagonal less the in-phase
+       rank, a 7-bit subtraction) and its zig-zag levels. The zig-zag
+       levels of the next probe pair for both outcomes of the probe.
        ``jsd_llr``: two more levels of both maxima (24 to 6 values), the
        parts of the two radii.
 S4     s = T + d_I + d_Q, compared with every part of both radii (one tree
@@ -171,8 +170,8 @@ The stages come to about two adds as follows.
   with a copy of T of their own, and run beside the pair's. The next turn
   of every outcome is formed while the compares run, from registers and
   from the zig-zag levels that ``jsd_pen`` forms from its registered ranks
-  and spans (a 7-bit compare, a subtraction or an increment, and an add of
-  7 bits per level), and the compares then make only the last three
+  and spans (per level a 7-bit compare, an increment and a subtraction side
+  by side, and one add of 6 bits), and the compares then make only the last three
   selects into the turn registers, with no add behind them (see Next
   pair). The level's new
   state is picked by two of the compares from registers, and S4 reads no
@@ -985,8 +984,7 @@ the direction and the order, which S3 holds in registers from the start
 of the stage.
 
 S3 now ends each variant's chain at its quadrature rank (the diagonal less
-the in-phase rank of the search) and registers both ranks, as it did
-before the look-ahead's turn registers moved. Beside the searches it forms
+the in-phase rank of the search) and registers both ranks. Beside the searches it forms
 b and the far side of each dimension and registers them. S4 forms the two
 levels of each variant from those registers: the compare of r with 2b, the
 increment and the subtraction r - b side by side, and one add of 7 bits
@@ -1000,7 +998,8 @@ nets, and its selects by the compares follow them.
 The levels of the probe pairs and of the pair above are unchanged. The
 values at every port of ``jsd_pen`` are unchanged in every cycle, and so
 are the engine's ports. The S3 chain loses the two adds of the level, and
-the S4 path of a level (the compare, one add and the select) runs beside
+the S4 path of a level (the compare, the increment and the subtraction
+side by side, one add and the select) runs beside
 the S4 compares of the engine, which are trees of four 24-bit operands.
 
 Known weaknesses
@@ -1367,7 +1366,8 @@ levels), or 1,696 flops for the 32 levels of an engine. The S2 copies of the pro
 and S4 add 214 flops, and carrying the state write to S4 about 460 more
 (see State write). The S4 registers of the variants' quadrature ranks (6
 bits each) and of the span (7 bits) and far side of both dimensions add 40
-flops, and the S4 copy of the code goes.
+flops, of which synthesis drops the top bit of each span, which is always
+0, and the S4 copy of the code goes.
 
 Synthesized alone (``make synth-units UNIT=jsd_pen``), the pen has 30,746
 cells and 4,931 registers, against 18,982 and 3,409 for the same run on
