@@ -135,31 +135,48 @@ module jsd_pen
     return mask;
   endfunction
 
-  // Zig-zag level of a rank, closed form.
-  function automatic logic [PAM_W-1:0] rank_to_pam(logic [PAM_W-1:0] rank, logic [PAM_W-1:0] p0,
-                                                   logic up, logic [QAM_W-1:0] code);
-    logic [  PAM_W:0] top;
-    logic [  PAM_W:0] ahead;  // levels on the side of the direction
-    logic [  PAM_W:0] behind;
-    logic [  PAM_W:0] both;
+  // Span of one dimension around p0, which the zig-zag levels of every
+  // rank take. It depends on p0, the direction and the order alone.
+  typedef struct packed {
+    logic [PAM_W:0] both;       // levels on the nearer side of p0
+    logic           beyond_up;  // ranks past 2 x both step upwards
+  } span_t;
+
+  function automatic span_t span_of(logic [PAM_W-1:0] p0, logic up, logic [QAM_W-1:0] code);
+    logic  [PAM_W:0] top;
+    logic  [PAM_W:0] ahead;  // levels on the side of the direction
+    logic  [PAM_W:0] behind;
+    span_t           span;
+    top            = (PAM_W + 1)'((1 << code) - 1);
+    ahead          = up ? top - (PAM_W + 1)'(p0) : (PAM_W + 1)'(p0);
+    behind         = up ? (PAM_W + 1)'(p0) : top - (PAM_W + 1)'(p0);
+    span.both      = ahead < behind ? ahead : behind;
+    span.beyond_up = (ahead > behind) == up;
+    return span;
+  endfunction
+
+  // Zig-zag level of a rank, closed form, from the span of its dimension.
+  function automatic logic [PAM_W-1:0] span_level(logic [PAM_W-1:0] rank, logic [PAM_W-1:0] p0,
+                                                  logic up, span_t span);
     logic [PAM_W-1:0] half;
     logic [PAM_W-1:0] beyond;
-    top    = (PAM_W + 1)'((1 << code) - 1);
-    ahead  = up ? top - (PAM_W + 1)'(p0) : (PAM_W + 1)'(p0);
-    behind = up ? (PAM_W + 1)'(p0) : top - (PAM_W + 1)'(p0);
-    both   = ahead < behind ? ahead : behind;
     half   = PAM_W'(((PAM_W + 1)'(rank) + 1'b1) >> 1);
-    beyond = rank - both[PAM_W-1:0];
+    beyond = rank - span.both[PAM_W-1:0];
 
     // The level stays in range, so the sums wrap safely at PAM_W bits.
     if (rank == '0) begin
       return p0;
-    end else if ((PAM_W + 1)'(rank) <= (both << 1)) begin
+    end else if ((PAM_W + 1)'(rank) <= (span.both << 1)) begin
       return rank[0] == up ? p0 + half : p0 - half;
-    end else if ((ahead > behind) == up) begin
+    end else if (span.beyond_up) begin
       return p0 + beyond;
     end
     return p0 - beyond;
+  endfunction
+
+  function automatic logic [PAM_W-1:0] rank_to_pam(logic [PAM_W-1:0] rank, logic [PAM_W-1:0] p0,
+                                                   logic up, logic [QAM_W-1:0] code);
+    return span_level(rank, p0, up, span_of(p0, up, code));
   endfunction
 
   // Highest set bit by halving, six mux levels deep.
@@ -476,15 +493,14 @@ module jsd_pen
     s3_probe_after_r <= s2_probe_after;
   end
 
-  // The ranks and levels of each variant's next pair are formed here, so
-  // that they leave S4 from registers and no add of them waits for the
-  // engine's compares.
-  logic [3:0]                       s3_found;
-  logic [3:0][PAM_W-1:0]            s3_rank_i;
-  logic [3:0][PAM_W-1:0]            s3_rank_q;
-  logic [3:0][PAM_W-1:0]            s3_pam_i;
-  logic [3:0][PAM_W-1:0]            s3_pam_q;
-  logic [1:0][      1:0][PAM_W-1:0] s3_probe_pam;  // [1] probe over
+  // The ranks of each variant's next pair and the spans of both dimensions
+  // are formed here, and S4 forms the levels from them, so that no add of
+  // the levels waits for the engine's compares or follows the searches.
+  logic  [3:0]                       s3_found;
+  logic  [3:0][PAM_W-1:0]            s3_rank_i;
+  logic  [3:0][PAM_W-1:0]            s3_rank_q;
+  span_t [1:0]                       s3_span;
+  logic  [1:0][      1:0][PAM_W-1:0] s3_probe_pam;  // [1] probe over
 
   always_comb begin
     logic [GRID-1:0] open;
@@ -493,8 +509,9 @@ module jsd_pen
       s3_rank_i[v] = highest_set(open);
       s3_found[v]  = open != '0;
       s3_rank_q[v] = PAM_W'(s3_step_r[v].diag - DIAG_W'(s3_rank_i[v]));
-      s3_pam_i[v]  = rank_to_pam(s3_rank_i[v], s3_p0_r[1], s3_up_r[1], s3_code_r);
-      s3_pam_q[v]  = rank_to_pam(s3_rank_q[v], s3_p0_r[0], s3_up_r[0], s3_code_r);
+    end
+    for (int unsigned d = 0; d < 2; d++) begin
+      s3_span[d] = span_of(s3_p0_r[d], s3_up_r[d], s3_code_r);
     end
     for (int unsigned c = 0; c < 2; c++) begin
       s3_probe_pam[c] = probe_levels(s3_probe_after_r[c].phase, s3_probe_after_r[c].rank, s3_p0_r,
@@ -508,8 +525,7 @@ module jsd_pen
   logic   [3:0]                       s4_found_r;
   logic   [3:0][PAM_W-1:0]            s4_rank_i_r;
   logic   [3:0][PAM_W-1:0]            s4_rank_q_r;
-  logic   [3:0][PAM_W-1:0]            s4_pam_i_r;
-  logic   [3:0][PAM_W-1:0]            s4_pam_q_r;
+  span_t  [1:0]                       s4_span_r;
   step_t  [3:0]                       s4_step_r;
   probe_t [1:0]                       s4_probe_after_r;
   logic   [1:0][      1:0][PAM_W-1:0] s4_probe_pam_r;
@@ -528,18 +544,29 @@ module jsd_pen
     s4_found_r       <= s3_found;
     s4_rank_i_r      <= s3_rank_i;
     s4_rank_q_r      <= s3_rank_q;
-    s4_pam_i_r       <= s3_pam_i;
-    s4_pam_q_r       <= s3_pam_q;
+    s4_span_r        <= s3_span;
     s4_step_r        <= s3_step_r;
     s4_probe_after_r <= s3_probe_after_r;
     s4_probe_pam_r   <= s3_probe_pam;
   end
 
+  // Each variant's levels are kept as nets of their own, so that synthesis
+  // cannot share one adder among the variants behind the engine's selects.
+  (* keep *)logic [3:0][PAM_W-1:0] s4_pam_i;
+  (* keep *)logic [3:0][PAM_W-1:0] s4_pam_q;
+
+  always_comb begin
+    for (int unsigned v = 0; v < 4; v++) begin
+      s4_pam_i[v] = span_level(s4_rank_i_r[v], s4_p0_r[1], s4_up_r[1], s4_span_r[1]);
+      s4_pam_q[v] = span_level(s4_rank_q_r[v], s4_p0_r[0], s4_up_r[0], s4_span_r[0]);
+    end
+  end
+
   assign o_s4_found  = s4_found_r;
   assign o_s4_rank_i = s4_rank_i_r;
   assign o_s4_rank_q = s4_rank_q_r;
-  assign o_s4_pam_i  = s4_pam_i_r;
-  assign o_s4_pam_q  = s4_pam_q_r;
+  assign o_s4_pam_i  = s4_pam_i;
+  assign o_s4_pam_q  = s4_pam_q;
 
   // OUTCOME
   // The two compares pick one of the four states carried from S2, so they
