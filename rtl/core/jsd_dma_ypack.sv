@@ -91,6 +91,19 @@ module jsd_dma_ypack
       && !i_slot.marker && count_r >= rec_words;
   assign emit_eoj = active_r && state_r == S_EOJ && push_ok;
 
+  // Words 0 to NR_MAX after the read pointer. Each is an AND-OR select over
+  // the ring's own words, so that no read can index past the ring.
+  logic [WORD_W-1:0] ring_word[NR_MAX+1];
+
+  always_comb begin
+    for (int a = 0; a <= NR_MAX; a++) begin
+      ring_word[a] = '0;
+      for (int w = 0; w < BUF_WORDS; w++) begin
+        ring_word[a] |= buf_r[w] & {WORD_W{ring_add(rd_ptr_r, a) == PTR_W'(w)}};
+      end
+    end
+  end
+
   always_comb begin
     out_nxt              = '0;
     out_nxt.job          = i_job.job;
@@ -112,12 +125,12 @@ module jsd_dma_ypack
     if (emit_rec) begin
       for (int a = 0; a < NR_MAX; a++) begin
         if (a < 32'(i_job.params.nr)) begin
-          out_nxt.y[a] = jsd_sample_t'(buf_r[ring_add(rd_ptr_r, a)]);
+          out_nxt.y[a] = jsd_sample_t'(ring_word[a]);
         end
       end
       for (int a = 1; a <= NR_MAX; a++) begin
         if (i_job.params.sigma_per_sc && a == 32'(i_job.params.nr)) begin
-          out_nxt.sigma2inv = buf_r[ring_add(rd_ptr_r, a)][SIGMA_W-1:0];
+          out_nxt.sigma2inv = ring_word[a][SIGMA_W-1:0];
         end
       end
     end
