@@ -775,7 +775,18 @@ the turn pair from the S4 probe compare, whose RTL did not change. It lost
 129.4 ps, and the pair above 85.1 ps, because synthesis sizes its cells
 until its own estimate meets and the worst path of each run sets that.
 The registers grew by the 60 flops of the carry, and the cells fell by
-588. The full builds (``make synth``) have not been run on this RTL.
+588.
+
+The full mm build (``make synth VARIANT=mm``, with ``SYNTH_THREADS=2``) on
+this RTL has 2,908,995 cells and 557,090 registers. It misses by 22.9 ps
+at two endpoints, both on the turn pair from the S4 probe compare in
+``g_engine[9]``, whose RTL did not change, and every other path meets. In
+every engine the child u has +449.4 ps or more into its carry-save
+registers, and the add and the product of S3 have +69.3 ps or more.
+The stream build (``make synth VARIANT=stream``, with ``SYNTH_THREADS=2``)
+misses by 79.7 ps at 12 endpoints, on the turn pair and on the enumerator's
+S2 steps from the probe phase (``u_pen.s3_step_r``), both unchanged. Its
+child u has +429.1 ps or more, and the add and product +150.4 ps or more.
 
 Enumerator state write
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -872,10 +883,11 @@ Known weaknesses
 * The engine keeps λ̄ and the result in flops, so it is large. The R RAM
   takes eleven 32-word macros for 16 words, half of each macro unused.
 * The engine meets 360 MHz alone in synthesis by 169.1 ps, on the turn
-  pair from the S4 probe compare (``make synth-units UNIT=jsd_eng``, see
-  Child u in carry-save form under Synthesis). The full builds (``make
-  synth``) have not been run since the child u moved to carry-save form.
-  Before it, the full mm build missed only on the child u, in two engines.
+  pair from the S4 probe compare (``make synth-units UNIT=jsd_eng``). In
+  the full mm build (``make synth VARIANT=mm``) the same path misses by
+  22.9 ps in one engine, and in the stream build it and the enumerator's
+  S2 steps miss by up to 79.7 ps (see Child u in carry-save form under
+  Synthesis). Neither path has been changed.
 * Four contexts of one engine that end close together with long results
   queue at the result buffer, as described under Contexts. The 29-cycle
   worst case was worked out by hand, and no proof covers six-beat results.
