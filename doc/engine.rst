@@ -818,7 +818,8 @@ The registers grew by the 60 flops of the carry, and the cells fell by
 588.
 
 The full mm build (``make synth VARIANT=mm``, with ``SYNTH_THREADS=2``) on
-this RTL has 2,908,995 cells and 557,090 registers. It misses by 22.9 ps
+this RTL, with the turn registers as they were before the next two
+sections, has 2,908,995 cells and 557,090 registers. It misses by 22.9 ps
 at two endpoints, both on the turn pair from the S4 probe compare in
 ``g_engine[9]``, whose RTL did not change, and every other path meets. In
 every engine the child u has +449.4 ps or more into its carry-save
@@ -955,9 +956,7 @@ from the R RAM, which the change does not touch, so its move from 101.0 ps
 to 49.5 ps comes from synthesis placing the whole unit anew. The slowest
 turn register is now ``turn_child_r``, from the pair's cost. The worst
 path of the pen now ends in the zig-zag levels of the next pairs, which S3
-forms behind its highest-set search. The full stream build (``make synth
-VARIANT=stream``) has not been run on this RTL, so the miss of 20.6 ps
-that it reported is not yet shown closed there.
+forms behind its highest-set search.
 
 The full builds on this RTL (``make synth VARIANT=mm`` and ``make synth
 VARIANT=stream``, with the child u of "Child u in carry-save form") gave
@@ -1013,6 +1012,24 @@ the S4 path of a level (the compare, the increment and the subtraction
 side by side, one add and the select) runs beside
 the S4 compares of the engine, which are trees of four 24-bit operands.
 
+On this RTL the engine alone (``make synth-units VARIANT=stream
+UNIT=jsd_eng``, ``SYNTH_THREADS=3``) meets by 177.9 ps, on the residuals of
+``jsd_eng_calc`` (``s2_minus_diag_r`` to ``s3_minus_r``), with 181,437
+cells and 32,195 registers. The pen's S3 chain has +358.1 ps into
+``u_pen.s4_rank_q_r``, and every turn register more than +534 ps. The full
+builds (``make synth VARIANT=mm`` and ``VARIANT=stream``, with
+``SYNTH_THREADS=4``) meet by 92.8 ps (mm) and 68.7 ps (stream), with no
+path missing in either (Jungfrau-SD implementation, section Full builds).
+
+We ran the 46 engine and look-ahead tests of the mm list named under Turn
+registers from the S4 compares and the 30 engine, kill and stream tests of
+the stream list (``make test`` with ``TESTS``). All passed but
+``stream_lookahead_util_4x4_16``, which is a listed known issue. ``make
+formal_pen_qam4`` passed its full proof (1,243 s) and
+``formal_pen_bmc12_mixed`` its bounded one (326 s). The other pen proofs
+were not run on this RTL before ``make formal`` in CI. Mutants M13, M35,
+M36 and M38 moved with their lines and are killed by ``unit_eng``.
+
 Known weaknesses
 ----------------
 
@@ -1021,12 +1038,14 @@ Known weaknesses
   its area nor its timing has been measured (see Synthesis).
 * The engine keeps λ̄ and the result in flops, so it is large. The R RAM
   takes eleven 32-word macros for 16 words, half of each macro unused.
-* The engine meets 360 MHz alone in synthesis by 169.1 ps, on the turn
-  pair from the S4 probe compare (``make synth-units UNIT=jsd_eng``). In
-  the full mm build (``make synth VARIANT=mm``) the same path misses by
-  22.9 ps in one engine, and in the stream build it and the enumerator's
-  S2 steps miss by up to 79.7 ps (see Child u in carry-save form under
-  Synthesis). Neither path has been changed.
+* The timing of the S4 turn registers rests on the keep and
+  ``dont_touch`` marks on the compare bits, their copies and the pen's
+  level nets (see Fan-out and Split of the next-pair levels). A flow that
+  drops them can share the level adders among the variants behind the
+  compares again, which missed by up to 128.2 ps in the full stream build.
+* The full builds meet by 92.8 ps (mm) and 68.7 ps (stream) in synthesis,
+  and copies of the same engine logic have differed by about 150 ps
+  between the twelve engines of one run, so the margin is not large.
 * Four contexts of one engine that end close together with long results
   queue at the result buffer, as described under Contexts. The 29-cycle
   worst case was worked out by hand, and no proof covers six-beat results.
