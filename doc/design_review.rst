@@ -784,6 +784,78 @@ unit and the QR's internals were not read for them.
        one-engine and random variants, and the kill check of both
        top-level testbenches.
 
+Timing of the full builds
+-------------------------
+
+Five pipeline changes were made to meet the clock in the full builds. Each
+reviewer was given the requirements, the unit document and the RTL, and
+none had taken part in the change. The engine's three changes were
+reviewed from their documents before their RTL was committed. For the
+split of the next-pair levels the reviewer also found an uncommitted draft
+of the RTL in the tree and tested it, besides the plan. The QR's norm sums
+and the mover and dispatcher changes were reviewed only after their RTL
+had been merged, against the rule that a restructured pipeline is reviewed
+before its RTL changes. No fault was found in any of the five, and the
+document faults found were corrected.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Cover
+   * - T1. Child u in carry-save form (Search engine, section Child u in
+       carry-save form): the S3 add must take exactly the registered sum
+       and carry, and the child u output of the calculation unit becomes
+       combinational.
+     - none
+     - None needed. The document now says that the output is combinational
+       from the S3 registers and feeds only the slice, so no engine port
+       changes.
+     - The engine's unit and bring-up tests. An equivalence check of the
+       calculation unit against its RTL before the change, run once and not
+       kept, found them equal. The same check of the slice did not finish,
+       and 50 million random products matched.
+   * - T2. Turn registers from the S4 compares: a probe compare not gated by
+       the probe flag in one of its copies, or a root turn that differs by
+       outcome, would pick a wrong turn.
+     - none
+     - None needed. Every copy is gated, and the root and empty-slot turns
+       are forced equal before the selects. The document's copies for the
+       state write and the descent were dropped, because a net under
+       ``dont_touch`` gets no buffers.
+     - ``sva_eng``, ``sva_eng_lookahead`` and the ``unit_eng`` tests. A
+       one-off equivalence check of the turn module against its RTL before
+       the change.
+   * - T3. Split of the next-pair levels: the split rule must equal the
+       rank-to-level rule for every rank, p0, direction and order.
+     - none
+     - None needed. An exhaustive check of all 65,536 cases and a
+       side-by-side run of 400,000 cycles at the pen's ports found no
+       difference. Four wording points of the document were corrected.
+     - The ``unit_eng`` tests and ``make formal_pen_qam4``.
+   * - T4. QR norm sums: the carry-select sums must equal the sums as
+       operators, modulo their widths, and the downdate's two ones must
+       give norm - re^2 - im^2.
+     - none
+     - None needed. Exhaustive checks at reduced widths and two million
+       random inputs at full width found no difference, and an
+       equivalence proof of the loader's netlist against the loader's RTL
+       before the change passed. The QR document's stale figures of the
+       kept build were corrected.
+     - ``unit_qrd``, the QR bring-up and rate tests, and ``make qrd-equiv``.
+   * - T5. Mover, dispatcher and stream egress: the admission's bound from
+       flops must equal the bound before, and the new registers without
+       reset must be guarded.
+     - none
+     - None needed. A side-by-side run of the old and new admission over
+       12 million cycles found no difference. The registers added without
+       reset were added to the table below.
+     - The ``unit_dma``, ``unit_disp`` and ``unit_sif`` tests and
+       ``make formal_disp_bmc18``.
+
 Registers without reset
 -----------------------
 
