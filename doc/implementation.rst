@@ -229,6 +229,88 @@ Without the bound the tree of
 ``jsd_hbuf`` reached its macros between 213 and 518 ps. Synthesis reads the
 same SDC with an ideal clock, where the reference pin changes nothing.
 
+Full builds
+-----------
+
+Plain ``make synth`` on the current RTL, from a clean checkout on eight
+cores, meets the clock in both builds, with no path missing. The mm build
+took 8.5 minutes and the stream build 10 minutes, one after the other,
+while ``make pnr`` ran on the same machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - mm build
+     - stream build
+   * - Cells
+     - 2,901,533
+     - 2,887,910
+   * - Registers
+     - 557,510
+     - 554,123
+   * - Worst setup slack at 2,778 ps
+     - +92.8 ps
+     - +68.7 ps
+   * - Slack by the synthesis estimate (built for the derated clock)
+     - -14.8 ps
+     - -15.3 ps
+   * - Worst path
+     - ``g_engine[7]``, S2 probe state into the enumerator's S3 steps
+       (``u_pen.s2_level_probe_r`` to ``u_pen.s3_step_r``)
+     - ``g_engine[0]``, S4 cost into the clip level of ``jsd_llr``
+       (``u_calc.s4_cost_r`` to ``u_llr.s5_clip_level_r``)
+
+The worst slack under each instance, in ps:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instance
+     - mm build
+     - stream build
+   * - ``g_engine[*].u_eng`` (12)
+     - +92.8 to +252.0
+     - +68.7 to +201.2
+   * - ``u_qrd``
+     - +149.4
+     - +110.1
+   * - ``u_dma`` or ``u_sif``
+     - +125.1
+     - +561.3
+   * - ``u_qhy``
+     - +289.4
+     - +151.2
+   * - ``u_rob``
+     - +248.3
+     - +238.4
+   * - ``u_csr``
+     - +560.2
+     - +540.5
+   * - ``u_hbuf``
+     - +625.3
+     - +614.0
+   * - ``u_disp``
+     - +691.1
+     - +760.7
+   * - top level
+     - +264.2
+     - +297.7
+
+The worst paths of the engines are the enumerator's S3 steps from the
+probe state, the clip level of ``jsd_llr``, the estimate product of the
+slice and, in the mm build, the residuals and the pair above. These
+builds differ from the runs of the section Release 1.1 and later in five
+changes, each described in its unit document: the carry-save norm sums of
+the QR ("Sorted QR (jsd_qrd)", section Norm sums), the registered job heads of the mm
+mover and the admission's bound from flops ("Jungfrau-SD microarchitecture",
+sections Bound step and Timing details), the child u of the engine in
+carry-save form, the S4 turn registers picked from registered next turns,
+and the next-pair levels of the enumerator formed in S4 ("Search engine (jsd_eng)",
+sections Child u in carry-save form, Turn registers from the S4 compares
+and Split of the next-pair levels). The synthesis is also built for a
+derated clock (section Synthesis).
+
 Results
 -------
 
