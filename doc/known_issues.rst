@@ -8,33 +8,6 @@ the make target that measured it.
 Targets missed
 --------------
 
-* Timing at 360 MHz is not met by the full builds in synthesis. ``make
-  synth`` (with ``SYNTH_THREADS=2``) on the current RTL reports -230.4 ps
-  at 126 endpoints in the mm build, against -468.9 ps on the 1.1 RTL. The
-  enumerator now writes its level state from the outcomes carried from S2
-  (Jungfrau-SD search engine, section State write), and that state meets
-  in every engine by +68.2 ps or more. Eleven of the twelve engines miss,
-  on the turn pair from the S4 probe compare (-230.4 ps, one engine), the
-  enumerator's pair above (``u_pen.sel_rank_i_r``, -166.4 ps), its S2
-  steps from the registered probe phase (-88.6 ps), the clip level of
-  ``jsd_llr`` (-75.0 ps) and the child u (-46.0 ps), and outside them one
-  QR column step (-45.9 ps) and the DMA's y fetch address (-6.4 ps). The
-  full report gives each net a wire that grows with the area of the whole
-  netlist (Jungfrau-SD implementation, section Synthesis and layout
-  timing). ``make synth VARIANT=stream`` was not run on this RTL (-358.6
-  ps on the 1.1 RTL). These paths have not been changed yet.
-* ``jsd_eng`` misses the clock alone in synthesis by 65.5 ps at 24
-  endpoints (``make synth-units UNIT=jsd_eng``), on the clip level of
-  ``jsd_llr``, the sum of Tc and C behind the S4 sum, whose RTL did not
-  change. The same path had +26.4 and +120.4 ps in the two runs before it
-  (after the carried state write alone the engine missed by 18.3 ps on the
-  result buffer and the probe digits, which a second change then gave
-  hundreds of picoseconds of slack). Synthesis times its own ripple-carry
-  sums slower than its layout estimate, which meets in every run by 2.1 to
-  7.8 ps, so the worst endpoint moves among those paths from run to run.
-  The engine's layout on this RTL meets every path by +322.9 ps at WC
-  (``make pnr-layout UNITS=jsd_eng``), and the clip level has not been
-  changed.
 * Engine utilization in the stream build is 70.8% at the operating point
   (``make test VARIANT=stream TESTS=stream_util_4x4_16``, listed as known).
   The 64-bit input carries 16 beats per 4 vectors at 4x4 reuse 4, so at
@@ -72,10 +45,12 @@ Layout
   taken to global routing once, with no negative slack there.
 * The engines are laid out and proved with the default ``ENGINE_ID``
   only.
-* ``jsd_qrd_load`` misses by 70.4 ps on its norm sum, and the QR's top by
-  22.3 ps from ``i_rst_n`` to ``o_qout_valid``, when the QR is synthesized
-  with its parts kept as modules (``make qrd-synth``). Their layouts meet
-  the clock by +312.7 and +384.1 ps at WC.
+* With its parts kept as modules (``make qrd-synth``) the QR meets the
+  clock in synthesis by only 48.2 ps, in the header queue of step 3, and
+  alone and flat (``make synth-units UNIT=jsd_qrd``) by 57.4 ps, on the
+  active flag of a lane at the head of a 28-bit carry chain in a layer of
+  step 0. The carry chains of the layers are still ripples of full adders,
+  which the change of the norm sums did not touch.
 * Each macro has one Liberty view, which both corners read, so the macros
   are timed the same at WC and BC.
 
@@ -96,9 +71,10 @@ Proofs
   4- and 16-QAM) has not been landed, so the proofs are not yet cheaper.
   ``formal_pen_bmc20_mixed`` did not finish and is run only by name, so CI
   checks mixed orders to depth 12, which holds at most two visits of one
-  context. ``.ci/run`` took 40 minutes (2,399 s) on a clean clone of the
-  current tree with an empty HOME, while layouts shared the machine for
-  part of it, against the 30-minute aim. A run of the CI targets side by
+  context. ``.ci/run`` took 57 minutes (3,427 s) on a clean clone of the
+  current RTL with an empty HOME, while ``make pnr`` shared the machine
+  for all of it, and 40 minutes (2,399 s) in the run before, when layouts
+  shared it for part of it, against the 30-minute aim. A run of the CI targets side by
   side was tried and not kept (Jungfrau-SD verification, section CI run).
 * The precondition of the enumerator's state write (no entry of the
   visited level and no clear of its context between its S1 and S4, and the
@@ -167,7 +143,7 @@ unit's ports by ``make mutants_equiv``, which passes as a whole, and one
 Weaknesses
 ----------
 
-* ``jsd_pen`` is the least covered unit (227 of 234 lines and 76 of 78
+* ``jsd_pen`` is the least covered unit (233 of 240 lines and 76 of 78
   branches in ``make coverage``). Its missed lines and
   branches have not been read yet, so none is reached by a new test or
   excluded with a reason. The old S4 state write now stands in ``jsd_pen``
@@ -232,10 +208,18 @@ Weaknesses
   review, section Admission release pipeline, row AR3). No test builds the
   case of three unreleased markers ahead of a head, which is the most the
   block allows.
-* ``jsd_rob`` alone meets the clock by 16.5 ps (``make synth-units
-  UNIT=jsd_rob``), against +112.2 ps before the end-marker report, on the
-  path from ``i_chunk_ready`` into ``u_out.out_chunk_r`` (18 cells, 16
-  before).
+* The full builds meet the clock in synthesis by 92.8 ps (mm) and 68.7 ps
+  (stream) (``make synth``), and copies of the same engine logic have
+  differed by about 150 ps between the twelve engines of one run. Their
+  timing rests on structure that synthesis keeps only through the keep and
+  ``dont_touch`` marks: the carry-select norm sums of the QR, the copied
+  compare bits of the engine's S4 and the enumerator's level nets of each
+  variant. A flow that drops the marks can fold them back into ripple
+  chains or shared adders, which missed by up to 160 ps before.
+* The estimate product of the engine's slice, now written out as rows and
+  a carry-select add, was checked against the product as an operator by 50
+  million random inputs in a side-by-side run. An equivalence check of the
+  slice against its RTL before the change did not finish in 900 s.
 * ``jsd_disp`` was split this release, with its input queue, R request,
   job end and waiting queue moved into ``jsd_disp_intake``. A proof of the
   old dispatcher's synthesized netlist against the new RTL ended

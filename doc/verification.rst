@@ -1635,8 +1635,9 @@ share of the cores and a log of its own, was written and tried, but it was
 never seen to pass: on the shared machine where it was tried, unit tests
 with a 300 s limit (``eng_bringup_rate``, ``unit_sif_rate``) ran out of
 time while the coverage builds and the proofs ran beside them. The
-targets one after another passed in 4,209 s on the 1.1 tree and in
-2,399 s on the current one, so CI keeps that order until a parallel run is
+targets one after another passed in 4,209 s on the 1.1 tree, in 2,399 s
+on a later one and in 3,427 s on the current one, with ``make pnr`` on the
+same machine, so CI keeps that order until a parallel run is
 shown to pass with its tests' limits.
 The one full run of the side-by-side form (a clean clone, four cores, a
 machine load of 14 to 105) was stopped after about three hours with no
