@@ -26,20 +26,20 @@ Targets missed
 Layout
 ------
 
-* ``make pnr`` and ``make pnr VARIANT=stream`` were not run as single calls
-  on the current RTL. Every unit and QR part that changed since its last
-  layout was laid out and proved again one at a time, and ``make
-  pnr-netlist`` passed in both builds (Jungfrau-SD implementation, section
-  Layout after release 1.1). ``jsd_csr``, ``jsd_dma``, ``jsd_qhy`` and QR
-  step 0 stand on their layouts of the 1.1 RTL and of the early CORDIC
-  directions, whose RTL has not changed since.
+* ``make pnr`` of both builds writes about 57 GB under ``build``, since
+  the flow keeps every stage of every layout. One call on the current RTL
+  failed in the stream build when the disk filled, and passed when run
+  again.
 * The engine's clock tree came out at 55.0 ps when built to 40 ps once the
   look-ahead was added, over the 50 ps bound, and is now built to 30 ps
-  (33.2 ps in its latest layout).
-* The hold slack at BC is small in several current layouts: 0.6 ps in the
-  QR's top, 3.6 ps in ``jsd_rob`` and 4.0 ps in ``jsd_hbuf``. The last two
-  are paths from a register into the data pins of a macro, whose hold time
-  is 50 ps. The QR top's path was not traced.
+  (32.3 ps in the mm build and 32.3 ps in the stream build in ``make
+  pnr``).
+* The hold slack at BC is small in several current layouts (``make
+  pnr``): 0.7 ps in ``jsd_hbuf``, 5.6 ps in ``jsd_rob`` and 3.5 to 7.3 ps
+  in QR steps 0 to 2 and the QR top. In ``jsd_hbuf`` and ``jsd_rob`` these
+  were paths from a register into the data pins of a macro, whose hold
+  time is 50 ps, in earlier layouts. The paths of this run were not
+  traced.
 * ``jsd_qrd`` is laid out by part (its loader, its four column steps and
   the rest of the unit cut out as its top), not whole. The whole unit was
   taken to global routing once, with no negative slack there.

@@ -1099,8 +1099,9 @@ again from ``i_alloc_ready``.
 
 The layouts of the changed units (``make pnr-layout UNIT=jsd_dma`` and
 ``UNIT=jsd_disp`` in both builds) route with no violation and pass their
-checks. Slacks are setup and hold in ps, and ``jsd_sif`` was not laid out
-again:
+checks. Slacks are setup and hold in ps, and ``jsd_sif`` was laid out
+again only within ``make pnr`` ("Jungfrau-SD implementation", section Full
+builds):
 
 ============= ======= ============== ============== ==========
 unit          build   WC             BC             skew (ps)
