@@ -312,7 +312,7 @@ and Split of the next-pair levels). The synthesis is also built for a
 derated clock (section Synthesis).
 
 Plain ``make pnr`` on the same RTL, from a clean checkout on eight cores,
-passed in both builds in 117 minutes (7030 s), the mm build first.
+passed in both builds in 117 minutes (7,030 s), the mm build first.
 Every unit and QR part routed every net with no router violation, met
 setup and hold at WC and BC with the checks of section Layout, and kept its
 clock tree within 50 ps. Every synthesized and routed netlist was proved
@@ -321,47 +321,31 @@ build's one-engine top passed. The run wrote about 57 GB under ``build``.
 An earlier call on the same RTL passed the mm build and failed in the
 stream build when the disk filled, and was run again.
 
-The least hold slack is +0.7 ps at BC (``jsd_hbuf``, mm), the least setup slack at WC +197.3 ps (QR step 0, mm)
-and the largest skew 39.3 ps (QR top, mm). Slacks in ps, for each unit and QR
-part in the mm build:
+The least hold slack is +0.7 ps at BC (``jsd_hbuf``), the least setup
+slack at WC +197.3 ps (QR step 0) and the largest skew 39.3 ps (QR top).
+The units and QR parts that both builds share came out with the same
+figures in both. Slacks in ps:
 
-==============  =========  ==================  ==================  =========
-part            cells      WC setup / hold     BC setup / hold     skew (ps)
-==============  =========  ==================  ==================  =========
-``jsd_csr``     10,070     +324.8 / +54.8      +417.1 / +23.6      26.7
-``jsd_dma``     37,660     +300.3 / +33.3      +397.2 / +14.7      29.1
-``jsd_hbuf``    44,533     +759.4 / +24.5      +1,198.8 / +0.7     27.7
-``jsd_qhy``     87,580     +604.8 / +27.5      +1,159.1 / +5.9     30.7
-``jsd_disp``    34,462     +211.0 / +18.2      +362.7 / +17.7      18.5
-``jsd_eng``     198,960    +327.7 / +36.1      +417.4 / +12.8      32.3
-``jsd_rob``     86,235     +674.3 / +9.9       +1,161.6 / +5.6     27.6
-QR loader       35,415     +278.8 / +35.1      +396.6 / +13.2      21.8
-QR step 0       158,862    +197.3 / +42.5      +939.1 / +4.4       29.8
-QR step 1       119,958    +243.6 / +25.9      +957.2 / +3.5       29.0
-QR step 2       95,638     +248.0 / +40.2      +964.2 / +6.6       26.3
-QR step 3       45,851     +280.8 / +61.7      +964.5 / +12.5      21.8
-QR top          79,982     +363.5 / +38.0      +433.5 / +7.3       39.3
-==============  =========  ==================  ==================  =========
-
-and in the stream build:
-
-==============  =========  ==================  ==================  =========
-part            cells      WC setup / hold     BC setup / hold     skew (ps)
-==============  =========  ==================  ==================  =========
-``jsd_csr``     8,325      +314.3 / +60.7      +413.3 / +23.5      17.5
-``jsd_sif``     21,028     +349.2 / +36.3      +423.0 / +17.7      22.4
-``jsd_hbuf``    44,533     +759.4 / +24.5      +1,198.8 / +0.7     27.7
-``jsd_qhy``     87,580     +604.8 / +27.5      +1,159.1 / +5.9     30.7
-``jsd_disp``    34,254     +245.7 / +13.6      +377.0 / +13.0      16.6
-``jsd_eng``     198,960    +327.7 / +36.1      +417.4 / +12.8      32.3
-``jsd_rob``     86,235     +674.3 / +9.9       +1,161.6 / +5.6     27.6
-QR loader       35,415     +278.8 / +35.1      +396.6 / +13.2      21.8
-QR step 0       158,862    +197.3 / +42.5      +939.1 / +4.4       29.8
-QR step 1       119,958    +243.6 / +25.9      +957.2 / +3.5       29.0
-QR step 2       95,638     +248.0 / +40.2      +964.2 / +6.6       26.3
-QR step 3       45,851     +280.8 / +61.7      +964.5 / +12.5      21.8
-QR top          79,982     +363.5 / +38.0      +433.5 / +7.3       39.3
-==============  =========  ==================  ==================  =========
+==============  ======  =========  ==================  ==================  =========
+part            build   cells      WC setup / hold     BC setup / hold     skew (ps)
+==============  ======  =========  ==================  ==================  =========
+``jsd_csr``     mm      10,070     +324.8 / +54.8      +417.1 / +23.6      26.7
+``jsd_csr``     stream  8,325      +314.3 / +60.7      +413.3 / +23.5      17.5
+``jsd_dma``     mm      37,660     +300.3 / +33.3      +397.2 / +14.7      29.1
+``jsd_sif``     stream  21,028     +349.2 / +36.3      +423.0 / +17.7      22.4
+``jsd_disp``    mm      34,462     +211.0 / +18.2      +362.7 / +17.7      18.5
+``jsd_disp``    stream  34,254     +245.7 / +13.6      +377.0 / +13.0      16.6
+``jsd_hbuf``    both    44,533     +759.4 / +24.5      +1,198.8 / +0.7     27.7
+``jsd_qhy``     both    87,580     +604.8 / +27.5      +1,159.1 / +5.9     30.7
+``jsd_eng``     both    198,960    +327.7 / +36.1      +417.4 / +12.8      32.3
+``jsd_rob``     both    86,235     +674.3 / +9.9       +1,161.6 / +5.6     27.6
+QR loader       both    35,415     +278.8 / +35.1      +396.6 / +13.2      21.8
+QR step 0       both    158,862    +197.3 / +42.5      +939.1 / +4.4       29.8
+QR step 1       both    119,958    +243.6 / +25.9      +957.2 / +3.5       29.0
+QR step 2       both    95,638     +248.0 / +40.2      +964.2 / +6.6       26.3
+QR step 3       both    45,851     +280.8 / +61.7      +964.5 / +12.5      21.8
+QR top          both    79,982     +363.5 / +38.0      +433.5 / +7.3       39.3
+==============  ======  =========  ==================  ==================  =========
 
 Results
 -------

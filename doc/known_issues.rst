@@ -32,8 +32,7 @@ Layout
   again.
 * The engine's clock tree came out at 55.0 ps when built to 40 ps once the
   look-ahead was added, over the 50 ps bound, and is now built to 30 ps
-  (32.3 ps in the mm build and 32.3 ps in the stream build in ``make
-  pnr``).
+  (32.3 ps in both builds in ``make pnr``).
 * The hold slack at BC is small in several current layouts (``make
   pnr``): 0.7 ps in ``jsd_hbuf``, 5.6 ps in ``jsd_rob`` and 3.5 to 7.3 ps
   in QR steps 0 to 2 and the QR top. In ``jsd_hbuf`` and ``jsd_rob`` these
